@@ -1,0 +1,206 @@
+Microarchitecture
+=================
+
+This document describes the units inside ``mpim_top`` and the contracts
+between them. What is seen at the block's ports and registers is specified
+in ``interface.rst``. Shared types, encodings and the fixed latencies named
+below are defined in ``rtl/mpim_pkg.sv``.
+
+Unit boundaries
+---------------
+
+.. code-block:: text
+
+                 host AXI (512)                       APB
+                      |                                |
+               +--------------+  descriptors   +-------------+
+               | mpim_host_   |--------------->| mpim_       |<---> mpim_regs
+               | port         |                | sequencer   |
+               +--------------+                +-------------+
+                 | pieces  ^                     | command table, head, tail,
+                 v         |                     | release pointer
+   +----------------------------+   +-----------+-----------+-------------+
+   | mpim_vault_port x32        |<--| mpim_fetch| mpim_lanes| mpim_write- |
+   | AR, R, AW, W, B per vault  |-->| walkers   | 8 slices  | back x32    |
+   +----------------------------+   +-----------+-----------+-------------+
+                 |                        |  alloc, fill  | lookup, read, write
+             vault AXI (256) x32          v               v
+                                    +-------------------------------+
+                                    | mpim_opbuf: 32 banks x 4 RAMs |
+                                    +-------------------------------+
+
+Command table
+-------------
+
+The sequencer publishes its queue as ``seq_cmd_table`` (one ``cmd_info_t``
+per entry) with three pointers: ``seq_head_ptr`` (oldest entry),
+``seq_tail_ptr`` (first entry not yet visible) and ``seq_release_ptr`` (the
+write-release frontier). Pointers count modulo twice the queue depth, so an
+entry index is the pointer's low bits and a full queue is told from an
+empty one. An entry is visible from the cycle in which the tail passes it
+until the head passes it, and its contents do not change while it is
+visible, except ``run``, which only falls (a command cancelled in flight).
+
+The queue depth is a power of two. A unit compares the age of two entries
+by their distance from the head. Every walker below keeps its own pointer,
+starts at reset with it equal to the head, advances it in order and waits
+while it equals the tail. An entry is freed only after it is data-complete,
+and every walker has passed a data-complete entry, so a walker never sees a
+freed entry.
+
+A command with ``run`` low (any status other than OK at accept, and
+cancelled commands) is skipped by every walker. A command of zero length
+has no sectors and is skipped likewise.
+
+Sectors and ports
+-----------------
+
+Sector ``i`` of an operand that starts at sector address ``S`` is read or
+written through port ``(S + i) mod NumPorts``. With 32 ports and at most 64
+sectors, each port carries at most two sectors of an operand, in rounds
+``r = i / NumPorts``. A walker on port ``p`` visits sector
+``i = r * NumPorts + ((p - S) mod NumPorts)`` for every round in which that
+index is below the operand's sector count. The number of rounds is
+``MaxSectors / NumPorts``.
+
+For each command the slots are:
+
+========== ======================================= ==========================
+Opcode     Slots allocated                         Released by
+========== ======================================= ==========================
+COPY       A sector ``i`` in A's bank              writeback of D sector ``i``
+FILL       D sector ``i`` in D's bank              writeback of D sector ``i``
+lane op    A sector ``i`` in A's bank              writeback of D sector ``i``
+lane op    B sector ``i`` in B's bank (vector B)   lanes, after reading it
+========== ======================================= ==========================
+
+A lane result overwrites its A slot in place, so the writeback of D sector
+``i`` reads the A slot of sector ``i``, wherever that bank is, except for
+FILL, whose slot is in D's own bank.
+
+Fetch
+-----
+
+``mpim_fetch`` has one walker per port. For each visible command with
+``run`` set it visits the port's sectors in sector-index order, A before B
+at one index, and D for FILL. For each it requests a slot in the port's
+bank (``fetch_opbuf_alloc``) and then, for A and B, a sector read
+(``fetch_vp_ar``) under one of the port's engine read tags. A FILL slot is
+written with the pattern through the fill port in eight beats instead.
+``use_reserve`` is set only when the walker's command is the oldest command
+still allocating anywhere, that is the oldest of all walkers' current
+commands. ``ready_on_fill`` is set for a COPY source and a FILL slot.
+
+Read data arrives on ``vp_fetch_r`` in any order across tags, with the beats
+of one tag in order. Each beat is written through the fill port to the slot
+held by its tag, with ``last`` on the eighth beat. The walker never stalls
+on R. ``fetch_seq_src_done[e]`` is high when every source sector of entry
+``e`` on every port has been filled without error. A read with an error
+response sets ``fetch_seq_read_err[e]`` with the lowest failing sector
+index, operand A before B, and its slot is still filled and released as
+usual.
+
+A port that is out of tags or out of slots stops only its own walker.
+
+Operand buffer
+--------------
+
+Each bank holds ``SlotsPerBank`` slots of one sector. A slot's beat ``b``
+lives in sub-bank ``b mod 4`` at row ``{slot, b / 4}``, so a bank is four
+single-port RAMs of 64 rows of 256 bits behind ``mpim_ram_1rw``.
+
+Allocation. ``opbuf_fetch_alloc_ready[p]`` and ``opbuf_fetch_alloc_slot[p]``
+are valid in the same cycle as the request and depend only on the bank's
+registered free list and on ``use_reserve``. Without ``use_reserve`` a
+request is granted only while more than ``SlotReserve`` slots are free. A
+granted slot moves to FILLING with a use count of one and records
+``(cmd, operand, round)`` in the bank's slot map.
+
+Fills. Fill writes are always accepted and have the first claim on their
+sub-bank. The write with ``last`` moves the slot to SOURCE_VALID, or to
+RESULT_READY when it was allocated with ``ready_on_fill``.
+
+Lookups. A lookup names a bank and ``(cmd, operand, round)``. It is granted
+when ``ready`` is high and answered ``LookupLatency`` cycles later with
+``hit``, the slot and its state. A lookup of an entry that is not yet
+allocated answers with ``hit`` low, and the requester asks again later.
+Because a slot's state only advances until its last use is released, an
+answer that shows the state a requester needs stays true until that
+requester releases the slot.
+
+Reads and writes. A read request names ``(bank, slot, beat)``. It is granted
+when ``ready`` is high, and its data comes back with ``rd_valid`` exactly
+``BufReadLatency`` cycles later, so a requester's answers come back in
+request order. A read with ``release_use`` set ends that requester's use of
+the slot. A slot whose use count reaches zero is freed and its map entry
+cleared. Lane result writes are granted likewise, and
+``lanes_opbuf_result_ready`` moves a slot from SOURCE_VALID to
+RESULT_READY after all eight result beats of its sector were written.
+
+Each sub-bank grants one access per cycle in this order: fill, lane result
+write, lane read, writeback read. Requesters of one class are served
+round-robin.
+
+Lanes
+-----
+
+``mpim_lanes`` walks the lane commands in order and their sectors in index
+order, one sector per cycle at best. For each sector it looks up the A
+slot (and the B slot for vector B) and waits until both are SOURCE_VALID.
+It then hands the sector to slice 0, and slice ``k`` handles beat ``k`` one
+cycle after slice ``k - 1``. Each slice reads its A and B beats into a
+read-ahead FIFO, computes, and writes the result beat back into the A slot
+at the same beat. Lane read requester ``k`` is slice ``k``'s A read and
+requester ``NumLaneSlices + k`` its B read. The B read of the last beat
+carries ``release_use``. When all eight result beats of a sector are
+written, the lanes raise ``lanes_opbuf_result_ready``. Every operation has
+the same latency, so results leave in order. ``lanes_seq_flags`` carries the
+sticky floating-point flags of a command once, after its last sector.
+
+Writeback
+---------
+
+``mpim_writeback`` has one walker per port over the commands with ``run``
+set, visiting the port's D sectors in index order. A walker issues a sector
+write only for an entry older than ``seq_release_ptr``. It looks up the
+slot holding the sector's data (A's bank for COPY and lane ops, its own
+bank for FILL), waits for RESULT_READY, reads the eight beats with
+``release_use`` on the last one into its W buffer, and then sends AW and
+the eight W beats without a gap. The last sector of a command gets WSTRB
+only for bytes within the length. Responses return in order per port, and
+``wb_seq_write_done[e]`` is high when every D sector of entry ``e`` on every
+port has its response. An error response sets ``wb_seq_write_err[e]`` with
+the lowest failing sector index.
+
+Vault port
+----------
+
+``mpim_vault_port`` merges the host pieces, engine reads, engine writes and
+records of one port onto its AXI master. Vault IDs are split as follows.
+
+========================= ==============================================
+ID                        User
+========================= ==============================================
+AR, ``ID[5] = 0``         engine read, ``ID[4:0]`` = engine tag
+AR, ``ID[5] = 1``         host read piece, ``ID[4:0]`` = host read tag
+AW ``0x00``               engine sector writes
+AW ``0x01``               completion records
+AW ``0x20`` to ``0x3F``   host write pieces, ``ID[4:0]`` = host write tag
+========================= ==============================================
+
+Engine read data goes to the fetch without backpressure. Host read data
+goes to the host port through a skid buffer. Write responses are routed
+by ID, in order within an ID.
+
+Sequencer
+---------
+
+``mpim_sequencer`` accepts a descriptor in any cycle in which
+``seq_host_desc_ready`` was high, and that signal is a register that
+already counts the entries of the current cycle. The host port answers a
+descriptor that arrives while it is low with SLVERR and drops it.
+Validation, the region check and the context check form a pipeline behind
+the tail. ``seq_release_ptr`` is the oldest visible entry that carries a
+fault status or whose sources are not all done. ``seq_data_complete[e]`` is
+high for an entry that has executed with every write acknowledged, or that
+did not run.

@@ -1,0 +1,10 @@
+rtl/mpim_pkg.sv
+rtl/mpim_host_port.sv
+rtl/mpim_vault_port.sv
+rtl/mpim_sequencer.sv
+rtl/mpim_fetch.sv
+rtl/mpim_opbuf.sv
+rtl/mpim_lanes.sv
+rtl/mpim_writeback.sv
+rtl/mpim_regs.sv
+rtl/mpim_top.sv
