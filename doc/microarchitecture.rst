@@ -94,11 +94,11 @@ commands. ``ready_on_fill`` is set for a COPY source and a FILL slot.
 Read data arrives on ``vp_fetch_r`` in any order across tags, with the beats
 of one tag in order. Each beat is written through the fill port to the slot
 held by its tag, with ``last`` on the eighth beat. The walker never stalls
-on R. ``fetch_seq_src_done[e]`` is high when every source sector of entry
-``e`` on every port has been filled without error. A read with an error
-response sets ``fetch_seq_read_err[e]`` with the lowest failing sector
-index, operand A before B, and its slot is still filled and released as
-usual.
+on R. ``fetch_seq_src_done[e]`` is high when no walker will issue another
+read for entry ``e`` and none of its reads is outstanding. A read with an
+error response sets ``fetch_seq_read_err[e]`` with the lowest failing
+sector index, operand A before B, and its slot is still filled and
+released as usual.
 
 A port that is out of tags or out of slots stops only its own walker.
 
@@ -200,7 +200,13 @@ Sequencer
 already counts the entries of the current cycle. The host port answers a
 descriptor that arrives while it is low with SLVERR and drops it.
 Validation, the region check and the context check form a pipeline behind
-the tail. ``seq_release_ptr`` is the oldest visible entry that carries a
-fault status or whose sources are not all done. ``seq_data_complete[e]`` is
+the tail. ``seq_release_ptr`` is the oldest visible entry that runs and
+whose sources are not all read without error. Entries that do not run are
+skipped, because a faulting command and every command accepted after it
+until HALTED is cleared never run. A read error clears ``run`` of the
+faulting entry and of every younger entry in the same cycle, and the
+writeback checks ``run`` again when it issues a write, so the frontier
+cannot pass a read error before those writes are suppressed. A faulted
+entry whose record waits for ring room therefore holds back only records. ``seq_data_complete[e]`` is
 high for an entry that has executed with every write acknowledged, or that
 did not run.

@@ -1,4 +1,7 @@
 rtl/mpim_pkg.sv
+rtl/mpim_fifo.sv
+rtl/mpim_rr_arb.sv
+rtl/mpim_ram_1rw.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv
 rtl/mpim_sequencer.sv
@@ -8,3 +11,4 @@ rtl/mpim_lanes.sv
 rtl/mpim_writeback.sv
 rtl/mpim_regs.sv
 rtl/mpim_top.sv
+rtl/mpim_full.sv

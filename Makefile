@@ -1,0 +1,32 @@
+BUILDS := full intmove
+BUILD_DIR := build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+RAM_MODEL := dv/models/fakeram7_64x256.sv
+
+.PHONY: all lint elab test mutants clean
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall -f rtl/mpim_$*.f $(RAM_MODEL) --top-module mpim_$*
+	$(SLANG) -q -f rtl/mpim_$*.f $(RAM_MODEL) --top mpim_$*
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' syn/elab.ys > $(BUILD_DIR)/elab/$*.ys
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -s $(BUILD_DIR)/elab/$*.ys
+
+test:
+	bash dv/run_tests.sh
+
+mutants:
+	bash dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,131 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and worked only from the requirements and the plan. A second
+review of the same plan added cases R1 to R6. Each finding below is a case
+that failed on the plan as it stood, with the fix now in the design or the
+reason it has none, and the test or run that covers it. "Not yet run"
+means that the covering test is planned but has not been written or has
+not passed.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - FADD D = A + B, then FADD E = D + C. E reads the linked slot while it still holds A, because results are written in place. A COPY of D behind the FADD does the same.
+     - high
+     - A slot has a RESULT_READY state set by the last result beat. Linked readers and the writeback wait for it.
+     - not yet run (forwarding is not built)
+   * - DR2
+     - FILL of 128 B at D, then COPY of 256 B from D. A link to the FILL slot copies the pattern over bytes 128 to 255.
+     - high
+     - A partial last sector is never forwarded. The reader waits for the producer to be data-complete and reads memory.
+     - not yet run
+   * - DR3
+     - A producer retires, its queue entry is reused, and a stale mask bit links a reader to the new command.
+     - high
+     - A command's mask column is cleared when it becomes data-complete (amended by R1).
+     - not yet run
+   * - DR4
+     - X writes D, Z links to X, X completes, a host write W to D completes, then Y copies D and links to X's old slot.
+     - high
+     - A command is forwardable only until it is data-complete.
+     - not yet run
+   * - DR5
+     - Links of younger commands hold every slot of a bank that the oldest command needs, and the engine deadlocks.
+     - high
+     - Each bank keeps a reserve of six slots that only the oldest command still allocating may take (amended by R4).
+     - not yet run
+   * - DR6
+     - Ring full, a fault pending behind a finished command and a host access held on a younger command: the hold, the fault, retirement and the ring-service reads wait on each other.
+     - high
+     - Data-completion is separate from posting records. Faults are taken when older commands are data-complete. Nothing that the hazard filter waits for depends on the ring.
+     - not yet run
+   * - DR7
+     - A long ADD, an UNSUPPORTED FADD, then a COPY. The frontier skipped the FADD, so the COPY wrote although its record says CANCELLED.
+     - high
+     - Every command accepted after a faulting command is cancelled at once and never writes, and the frontier stops at any running command whose reads are not all good (amended by R2).
+     - not yet run
+   * - DR8
+     - The same arrival order gave a CANCELLED record or a completed FILL depending on vault latency.
+     - high
+     - Every command accepted after a faulting command, up to the APB write that clears HALTED, is cancelled.
+     - not yet run
+   * - DR9
+     - One held host access froze all later host traffic, and read data returned in arrival order across IDs.
+     - high
+     - Hold table that later accesses pass, and responses in order per AXI ID with cut-through for the oldest of an ID.
+     - not yet run (hold table is not built)
+   * - DR10
+     - Records in the ring port's in-order write stream waited a whole write round trip each, and the lanes fell to about 40%.
+     - high
+     - Records have their own queue in each vault port, and a queue entry is freed when its record is issued.
+     - not yet run
+   * - DR11
+     - With A, B and the destination 8 KiB aligned, fill beats found their sub-bank busy and stalled RREADY.
+     - medium
+     - Fills first in each bank's arbiter and an R skid buffer per port.
+     - not yet run
+   * - DR12
+     - Counting lane activity from the first vault beat leaves under 90% even for ideal hardware, and 32 engine tags overcommit each port's data bus at start-up.
+     - medium
+     - The window runs from the first operand beat into the lanes to the last result beat out, and the engine holds at most 15 read tags per port (amended by R6).
+     - not yet run
+   * - DR13
+     - One grant in eight gives 64-B host writes only 3.4% of W beats against 8-beat engine bursts.
+     - medium
+     - A beat-based deficit counter per port and reserved host read tags (amended by R6).
+     - not yet run
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - C1 copies X to D, C2 links D0 from C1, C3 fills D0 and completes before C1, so C3's column is cleared and a later copy of D0 links to C1's stale result.
+     - high
+     - A reader links only to the youngest older writer of the sector as found at accept. If that writer is data-complete, the reader waits for nothing and reads memory.
+     - not yet run (forwarding is not built)
+   * - R2
+     - After a fault and HALT_CLEAR, a new command K could link to a cancelled command's slot, be released early from a host hold, and wait for ring room because the frontier sat on the faulted entry.
+     - high
+     - Faulted and cancelled commands never run, are never linked to, and release no host hold of a command accepted after the clear. The frontier skips commands that do not run, so only records wait for the ring.
+     - not yet run
+   * - R3
+     - C1 copies X to D, a host write H to D is held, C2 copies D to E and links to C1's result, so E misses H's data.
+     - high
+     - A link is refused when a host write to the sector was accepted between the producer and the reader. The reader then waits for H's response and reads memory.
+     - not yet run
+   * - R4
+     - Younger commands' links fill a bank's reserve and the oldest command needs two more slots there than remain.
+     - high
+     - Links count against a cap of SlotsPerBank minus SlotReserve slots held for commands other than the oldest allocating one. Past the cap a reader waits for the producer instead of linking.
+     - not yet run
+   * - R5
+     - Host reads of one ID behind a held read fill the vault port's R skid buffer, RREADY falls, and the engine data that the held read waits for is stuck behind it.
+     - high
+     - The host port reserves return-buffer space for every piece when it accepts a read, so a vault port's host data is always taken.
+     - not yet run
+   * - R6
+     - Twenty engine tags leave the host 9.4% of a port's beats at 256 cycles of latency, and a deficit counter that counts only W beats guarantees 6.7% on a copy stream.
+     - medium
+     - The engine holds at most 15 read tags per port, and the deficit counter counts engine read and write beats.
+     - not yet run

@@ -1,0 +1,500 @@
+Mansoura-PIM interface specification
+====================================
+
+Mansoura-PIM is a vector engine placed on the base die of an HBM4-class
+stack. The host controller hands it decoded host traffic on a 512-bit AXI4
+slave port. The engine passes ordinary host accesses through to 32 vault
+controllers, each behind a 256-bit AXI4 master port, and executes commands
+that the host writes as 64-byte descriptors into a command aperture.
+Commands run strictly in order on operands held in a 256 KiB operand
+buffer, and each command produces exactly one 32-byte completion record,
+written in order to a ring in memory. Configuration and the region table
+are on APB.
+
+This document specifies what is seen at the ports and registers. The
+internal organisation is described in ``microarchitecture.rst``.
+
+Parameters and builds
+---------------------
+
+The block is delivered in two builds with identical ports.
+
+================ ===================================================
+Build            Top module and contents
+================ ===================================================
+full             ``mpim_full``: integer, move and floating-point lanes
+integer-and-move ``mpim_intmove``: no floating-point hardware; FP opcodes
+                 complete with status UNSUPPORTED
+================ ===================================================
+
+================== ================ =========================================
+Parameter          Default          Meaning
+================== ================ =========================================
+``NumPorts``       32               vault ports, a power of two from 4 to 32
+``QueueDepth``     32               command queue entries, a power of two
+``SlotsPerBank``   32               operand buffer sectors per bank
+``EngineReadTags`` 15               engine reads outstanding per vault port
+``SlotReserve``    6                slots per bank kept for the oldest command
+``ApertureBase``   0xFF_FFFF_F000   command aperture, 4 KiB aligned
+``FpEnable``       1                0 in the integer-and-move build
+================== ================ =========================================
+
+Ports
+-----
+
+All ports belong to one clock domain. ``rst_ni`` is the reset of the block
+and of every AXI and APB interface attached to it.
+
+================== ===== =========================================
+Port               Dir   Description
+================== ===== =========================================
+``clk_i``          in    clock, 575 MHz target
+``rst_ni``         in    asynchronous active-low reset
+``irq_o``          out   level interrupt, see IRQ_STATUS
+================== ===== =========================================
+
+Host slave (prefix ``s_axi_``), AXI4 with 512-bit data, 40-bit address and
+8-bit ID. The optional AXI signals (LOCK, CACHE, PROT, QOS, REGION, USER)
+are not present.
+
+============================================== ======= ===============
+Signals                                        Dir     Widths
+============================================== ======= ===============
+``awid awaddr awlen awsize awburst``           in      8 40 8 3 2
+``awvalid`` / ``awready``                      in/out  1 1
+``wdata wstrb wlast wvalid`` / ``wready``      in/out  512 64 1 1 1
+``bid bresp bvalid`` / ``bready``              out/in  8 2 1 1
+``arid araddr arlen arsize arburst``           in      8 40 8 3 2
+``arvalid`` / ``arready``                      in/out  1 1
+``rid rdata rresp rlast rvalid`` / ``rready``  out/in  8 512 2 1 1 1
+============================================== ======= ===============
+
+Vault masters (prefix ``m_axi_``), AXI4 with 256-bit data, 40-bit address
+and 6-bit ID. Every signal is a packed array indexed by port, for example
+``m_axi_araddr[NumPorts-1:0][39:0]``. The signal set is the same as on the
+host slave with the directions reversed.
+
+APB4 slave: ``paddr`` (12), ``psel``, ``penable``, ``pwrite``, ``pwdata``
+(32), ``pstrb`` (4) in, and ``pready``, ``prdata`` (32), ``pslverr`` out.
+
+Addresses, sectors and ports
+----------------------------
+
+A sector is 256 bytes. The sector address is the byte address shifted right
+by 8. Sector address bits ``[log2(NumPorts)-1:0]`` select the vault port,
+so at 32 ports byte address bits [12:8] select the port and consecutive
+sectors go to consecutive ports.
+
+Host accesses
+-------------
+
+A legal pass-through burst is INCR, has AxSIZE 6 (64 bytes), starts on a
+64-byte boundary and does not cross a 4 KiB boundary. Any other burst gets
+SLVERR for the whole burst and makes no vault access: a write consumes all
+of its W beats and gets one B with SLVERR, and a read gets ``len + 1``
+beats of zero data with SLVERR.
+
+A legal burst is split at sector boundaries into pieces. Each piece goes to
+the vault port of its sector as one burst of 32-byte beats (AxSIZE 5,
+INCR), with the lower half of each 512-bit beat first. Write strobes are
+passed through unchanged. A host write gets one B, which is SLVERR if any
+of its pieces got SLVERR or DECERR from the vault and OKAY otherwise. A
+host read returns its data in address order. A beat carries SLVERR when
+either of its two vault beats carried an error.
+
+The host port accepts at most one AW and one AR per cycle. It accepts an
+AW only together with the first W beat of that burst. Responses of one AXI
+ID are returned in the order in which the bursts were accepted. Responses
+of different IDs can come back in any order. The beats of one read burst
+are returned contiguously, without beats of other bursts between them.
+
+Command aperture
+----------------
+
+The 4 KiB starting at ``ApertureBase`` is the command aperture. A write
+there that is a single beat (AWLEN 0, INCR, AxSIZE 6, aligned) with all 64
+strobes set delivers one descriptor, whatever its offset in the aperture.
+The descriptor is accepted and answered OKAY when the command queue has a
+free entry, and is otherwise dropped and answered SLVERR (a refusal, which
+sets IRQ_STATUS.REFUSED and counts in REFUSED). Every other access to the
+aperture, including any read, gets SLVERR and has no effect. The number of
+free entries can be read in STATUS.FREE_ENTRIES.
+
+Descriptor format
+-----------------
+
+A descriptor is 64 bytes in little-endian order. Bit 0 is bit 0 of byte 0,
+which is ``wdata[0]`` of the aperture write. Reserved fields and the
+address fields of operands that an opcode does not use are ignored.
+
+=========== ============= ==================================================
+Bits        Field         Description
+=========== ============= ==================================================
+7:0         OPCODE        operation, see below
+11:8        TYPE          element type
+14:12       COND          compare condition of CMPSEL
+15          B_SCALAR      source B is the scalar, broadcast
+19:16       CTX           context ID
+31:20       reserved
+47:32       SW_TAG        copied to the record
+63:48       reserved
+95:64       LENGTH        bytes, 0 to 16384, a multiple of the element size
+127:96      reserved
+191:128     SRC_A         byte address of source A, 256-byte aligned
+255:192     SRC_B         byte address of source B, 256-byte aligned
+319:256     DST           byte address of the destination, 256-byte aligned
+383:320     SCALAR        64-bit scalar
+511:384     reserved
+=========== ============= ==================================================
+
+Opcodes and operations
+----------------------
+
+All arithmetic is element-wise over LENGTH bytes. Element ``k`` of an
+operand is at byte offset ``k * size``, little-endian.
+
+====== ======== ========= ================================================
+Code   Opcode   Types     Result element
+====== ======== ========= ================================================
+0x01   COPY     any       A
+0x02   FILL     any       SCALAR at the element width
+0x10   ADD      integer   A + B, wrapping
+0x11   SUB      integer   A - B, wrapping
+0x12   MIN      integer   smaller of A and B
+0x13   MAX      integer   larger of A and B
+0x14   AND      integer   A & B
+0x15   OR       integer   A | B
+0x16   XOR      integer   A ^ B
+0x17   SLL      integer   A shifted left by B mod width
+0x18   SRL      integer   A shifted right logically by B mod width
+0x19   SRA      integer   A shifted right arithmetically by B mod width
+0x1A   CMPSEL   integer   (A cond S) ? A : B, with S the scalar
+0x20   FADD     FP        A + B
+0x21   FSUB     FP        A - B
+0x22   FMUL     FP        A * B
+0x23   FMA      FP        A * S + B, one rounding, with S the scalar
+====== ======== ========= ================================================
+
+==== ====== ================================
+Code Type   Element
+==== ====== ================================
+0    I32    32-bit two's complement
+1    U32    32-bit unsigned
+2    I64    64-bit two's complement
+3    U64    64-bit unsigned
+4    F32    IEEE 754 binary32
+5    F64    IEEE 754 binary64
+==== ====== ================================
+
+The integer types are I32, U32, I64 and U64, and the FP types are F32 and
+F64. MIN, MAX and the CMPSEL conditions compare as signed for I32 and I64
+and as unsigned for U32 and U64. SRA shifts in copies of the element's top
+bit for every integer type. The shift amount is the low 5 bits (32-bit
+types) or 6 bits (64-bit types) of the B element. At the 32-bit width the
+scalar is ``SCALAR[31:0]``.
+
+==== ==== ===========
+Code Cond True when
+==== ==== ===========
+0    EQ   A == S
+1    NE   A != S
+2    LT   A < S
+3    LE   A <= S
+4    GT   A > S
+5    GE   A >= S
+==== ==== ===========
+
+With B_SCALAR set, every B element is the scalar at the element width.
+B_SCALAR is allowed for ADD to SRA and for FADD, FSUB and FMUL.
+
+Floating-point operations round to nearest even, keep subnormal inputs and
+outputs, detect tininess after rounding, and return the canonical quiet
+NaN (0x7FC00000, 0x7FF8000000000000) for every NaN result. Each command
+collects the sticky flags invalid, overflow, underflow and inexact over
+the elements within LENGTH, and the record carries them.
+
+Operands
+--------
+
+Source A is used by every opcode except FILL. Source B is used by the
+integer and FP opcodes when B_SCALAR is clear. The destination is used by
+every opcode. An operand covers the sectors from its address up to
+``ceil(LENGTH / 256)`` sectors. The engine reads whole sectors but writes
+only the bytes within LENGTH, so a partial last sector keeps its other
+bytes. A command of zero length is a valid no-op that gets a record.
+
+When the destination overlaps a source, every element is computed from
+the source values that were in memory before the command, at any sector
+offset between the two.
+
+Accept-time checks and statuses
+-------------------------------
+
+A descriptor is INVALID when any of these holds:
+
+* OPCODE is not in the table above;
+* TYPE is not allowed for the opcode;
+* COND is above 5 for CMPSEL;
+* B_SCALAR is set for COPY, FILL, CMPSEL or FMA;
+* LENGTH is above 16384 or not a multiple of the element size;
+* a used operand address has bits [7:0] or [63:40] other than zero.
+
+A valid FP descriptor is UNSUPPORTED in the integer-and-move build.
+
+A command of non-zero length gets REGION_FAULT when one of its used
+operands does not lie wholly inside one region that is valid, grants the
+access (READ for sources, WRITE for the destination) and has the command's
+context set in CTX_MASK. Region bounds are sector addresses, and LIMIT is
+inclusive. Operands are checked in the order A, B, destination, and the
+record names the first failing one. Its first bad sector is its start
+sector when no granting region contains the start, and otherwise the
+sector after the highest LIMIT among the granting regions that contain the
+start.
+
+The status given at accept is the first that applies in this list:
+CANCELLED (see Faults), CONTEXT_DISABLED (CTX_ENABLE bit clear), INVALID,
+UNSUPPORTED, REGION_FAULT, and otherwise the command executes.
+
+===== ================= ===== ==================================================
+Code  Status            Fault Meaning
+===== ================= ===== ==================================================
+0x0   OK                no    executed, every write acknowledged without error
+0x1   WRITE_ERROR       no    executed, a destination write got an error
+                              response; the record names the lowest failing
+                              sector, whose contents are unpredictable
+0x2   CANCELLED         no    accepted after a faulting command and before
+                              HALTED was cleared; wrote nothing
+0x3   CONTEXT_DISABLED  no    its context was disabled at accept; did nothing
+0x8   INVALID           yes   bad descriptor field
+0x9   UNSUPPORTED       yes   FP opcode in the integer-and-move build
+0xA   REGION_FAULT      yes   an operand outside the regions granted to its
+                              context
+0xB   READ_ERROR        yes   a source read got an error response; the record
+                              names the lowest failing sector, A before B
+===== ================= ===== ==================================================
+
+Completion records
+------------------
+
+Each accepted descriptor gets exactly one record, and records are written
+in acceptance order. A record is 32 bytes, written by one 32-byte vault
+write to ``RING_BASE * 256 + (n mod 2^RING_SIZE) * 32``, where ``n`` counts
+the records issued since reset.
+
+=========== =============== ============================================
+Bits        Field           Description
+=========== =============== ============================================
+31:0        SEQ             acceptance number, 0 for the first after reset
+47:32       SW_TAG          from the descriptor
+51:48       CTX             from the descriptor
+55:52       STATUS          status code
+56          NX              inexact
+57          UF              underflow
+58          OF              overflow
+59          NV              invalid
+61:60       FAULT_OPERAND   0 A, 1 B, 2 destination, 3 none
+63:62       reserved        zero
+103:64      FAULT_ADDR      byte address of the named sector, zero if none
+255:104     reserved        zero
+=========== =============== ============================================
+
+FAULT_OPERAND and FAULT_ADDR are set for REGION_FAULT, READ_ERROR and
+WRITE_ERROR, and are 3 and zero for every other status.
+
+A command is data-complete when it has executed and every one of its
+destination writes has been acknowledged, or when it did not execute and
+has no source read outstanding. Its record is written after it and every
+older command are data-complete and when the ring has room, that is while
+fewer than ``2^RING_SIZE`` records are issued but not consumed according to
+RING_CONSUMER. RING_PRODUCER counts records whose write was acknowledged,
+in order. Software reads records below RING_PRODUCER and then advances
+RING_CONSUMER. A full ring delays records and the freeing of queue entries
+only. It never delays the execution of commands that are already queued or
+the release of host accesses.
+
+Faults
+------
+
+A fault is taken when the faulting command is the oldest command that is
+not data-complete. A faulting command writes nothing. Taking a fault sets
+HALTED. Every command accepted after a faulting command, up to the APB
+write that clears HALTED, is CANCELLED, whether it was accepted before or
+after the fault was taken, so the set of cancelled commands depends only on
+the arrival order of descriptors and of the clearing write. No write of a
+cancelled command becomes visible. A write to CONTROL.HALT_CLEAR while
+HALTED is clear has no effect. Context enables are not changed by a fault.
+
+A write error is not a fault. The command completes with WRITE_ERROR, the
+error is counted and IRQ_STATUS.WRITE_ERROR is set, and younger commands
+continue.
+
+Ordering
+--------
+
+Host reads, host writes and commands take effect in the order in which the
+host port accepts them, and the final memory image and every host read
+return are those of that order applied one at a time. An AW and an AR
+accepted in the same cycle are ordered write first. The rules below give
+that result where host accesses and commands meet. Overlap is decided on
+command ranges, in whole sectors.
+
+=========================== ========================== ==========================================
+Earlier                     Later                      Outcome
+=========================== ========================== ==========================================
+command destination         host read or write         host access waits until the command is
+                                                       data-complete or a fault is taken at or
+                                                       before it
+command source              host write                 host write waits until the command has
+                                                       read the sector
+host write                  command source or dest.    command reads and writes of the range
+                                                       wait for the host write's response
+host read                   command destination        command writes to the range wait for the
+                                                       host read's data
+host write                  host read or write         later access waits for the write's
+                                                       response
+host read                   host write                 write waits for the read's data
+command destination         younger command source     younger reads the older command's result
+command source              younger command dest.      younger writes after every older read
+command destination         younger command dest.      vault applies them in command order
+=========================== ========================== ==========================================
+
+Host accesses that overlap nothing pending are not delayed by a waiting
+host access. A later command is also not delayed by a waiting host access,
+and its own reads and writes obey the rules above for that access.
+
+The following orders are free, and a test must accept either outcome:
+
+* A host read of a completion-ring record while that record is being
+  written returns either the old or the new record.
+* A command whose range overlaps the ring reads or writes unpredictable
+  data in the ring, but never hangs the engine.
+* The order between an APB write and host traffic is that of the cycle in
+  which each takes effect.
+
+Vault side
+----------
+
+Every engine read and every engine write is one sector, an 8-beat INCR
+burst of 32-byte beats at a sector address. Completion records are single
+32-byte writes. Host pieces are bursts of 2 to 8 beats inside one sector.
+Each vault port has at most 32 reads outstanding, of which the engine uses
+at most ``EngineReadTags``. Read responses of different IDs may return in
+any order and interleaved. Write responses are expected in order within an
+ID.
+
+================= =====================================================
+ID                Use
+================= =====================================================
+ARID 0x00..0x1F   engine sector read, ID = engine tag
+ARID 0x20..0x3F   host read piece
+AWID 0x00         engine sector write
+AWID 0x01         completion record
+AWID 0x20..0x3F   host write piece
+================= =====================================================
+
+An error response (SLVERR or DECERR) to an engine read makes the command
+fault with READ_ERROR, and to an engine write gives WRITE_ERROR. An error
+to a record write is counted in WRITE_ERRORS and the record still counts
+as written.
+
+Reset
+-----
+
+While ``rst_ni`` is low, no port accepts a transfer and every VALID and
+READY output is low. Transactions outstanding when reset is asserted, such
+as 32 reads on every vault port, are abandoned by both sides, and the AXI
+and APB peers are reset together with the block. After reset every queue,
+tag and slot is free, the registers hold their reset values, and the block
+accepts a transfer in the first cycle after ``rst_ni`` rises.
+
+Registers
+---------
+
+The registers are 32 bits wide at word addresses. An access to an
+unmapped address, or a write with PSTRB other than 0xF, gets PSLVERR and
+changes nothing. PREADY is high in every access phase.
+
+======= ================= ====== ========== ===========================================
+Offset  Name              Access Reset      Fields
+======= ================= ====== ========== ===========================================
+0x000   ID                RO     0x4D50494D identification
+0x004   BUILD             RO     build      [7:0] version 1, [8] FP_ENABLE, [23:16]
+                                            ports, [31:24] queue depth
+0x008   STATUS            RO     0          [0] HALTED, [1] BUSY, [13:8] FREE_ENTRIES
+0x00C   CONTROL           WO     0          [0] HALT_CLEAR, [1] COUNTER_CLEAR, reads 0
+0x010   CTX_ENABLE        RW     0          [15:0] one enable per context
+0x020   RING_BASE         RW     0          ring base address bits [39:8]
+0x024   RING_SIZE         RW     4          [4:0] log2 of the record count, 0 to 16,
+                                            a larger value gets PSLVERR
+0x028   RING_PRODUCER     RO     0          records written and acknowledged
+0x02C   RING_CONSUMER     RW     0          records consumed by software
+0x030   IRQ_STATUS        RW1C   0          [0] COMPLETION, [1] FAULT, [2] WRITE_ERROR,
+                                            [3] REFUSED
+0x034   IRQ_ENABLE        RW     0          [3:0], same bits as IRQ_STATUS
+0x040   counters          RO     0          64-bit counters, see below
+0x400   region table      RW     0          64 entries of 16 bytes, see below
+======= ================= ====== ========== ===========================================
+
+``irq_o`` is the OR of IRQ_STATUS bits whose IRQ_ENABLE bit is set. BUSY is
+set while any command is queued or being accepted. RING_PRODUCER and
+RING_CONSUMER count without wrapping at the ring size.
+
+Each counter is 64 bits, with its low word at the offset in the table and
+its high word 4 bytes above. Reading the low word captures the high word,
+and the next read of the high word returns the captured value, so a low
+then high read is consistent. CONTROL.COUNTER_CLEAR zeroes every counter.
+
+====== ===================== ===========================================
+Offset Counter               Counts
+====== ===================== ===========================================
+0x040  BUSY_CYCLES           cycles with STATUS.BUSY set
+0x048  LANES_ACTIVE          cycles in which the lanes compute
+0x050  FETCH_TAG_STALL       cycles in which a fetch waits for a read tag
+0x058  FETCH_SLOT_STALL      cycles in which a fetch waits for a slot
+0x060  LANES_OPERAND_WAIT    cycles in which the lanes wait for operands
+0x068  WB_STALL              cycles in which a ready write waits
+0x070  RING_WAIT             cycles in which a record waits for ring room
+0x078  HOST_HELD_CYCLES      cycles with a host access held by a hazard
+0x080  COMMANDS_COMPLETED    records written
+0x088  FAULTS                faults taken
+0x090  CANCELLED             CANCELLED records
+0x098  REFUSED               refused descriptors
+0x0A0  WRITE_ERRORS          WRITE_ERROR records
+====== ===================== ===========================================
+
+Region entry ``n`` is at ``0x400 + 16 * n``.
+
+====== ======= =============================================================
+Offset Name    Fields
+====== ======= =============================================================
++0x0   BASE    first sector of the region (address bits [39:8])
++0x4   LIMIT   last sector of the region, inclusive
++0x8   CTRL    [0] VALID, [1] READ, [2] WRITE, [31:16] CTX_MASK
++0xC   -       reads 0, writes ignored
+====== ======= =============================================================
+
+Region and enable changes apply to descriptors accepted after the APB
+write completes. Commands already accepted keep their status.
+
+Performance targets
+-------------------
+
+======================================= ========= =========================================
+Target                                  Figure    Measurement
+======================================= ========= =========================================
+Lanes active                            >= 90%    LANES_ACTIVE over the cycles from the first
+                                                  operand beat into the lanes to the last
+                                                  result beat out, on 24 queued 16 KiB F32
+                                                  adds, vault latency uniform over 100 to 250
+                                                  cycles, also with 8 KiB aligned operands
+Vault data-beat slots carrying data     >= 85%    R and W data beats over all ports divided by
+                                                  32 times the cycles from the first read beat
+                                                  to the last write beat, on a stream of
+                                                  16 KiB copies with the ring on a data port
+Added latency of a host read            <= 4      host AR accept to first R beat, minus the
+with no hazard                          cycles    vault port's AR accept to first R beat,
+                                                  idle and under full engine load
+Host share of a vault port              >= 1/8    host data beats over all data beats on a
+                                                  port, under full engine load, with host
+                                                  reads and writes of 64 B and of 256 B
+======================================= ========= =========================================

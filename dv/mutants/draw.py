@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for a unit and append them to mutants.tsv.
+
+Lines are drawn with shuf from the unit's files, keeping only lines where
+an operator of the fixed list applies. Half of each draw is control logic.
+Rows are only ever added, never rewritten.
+"""
+import argparse
+import re
+import subprocess
+from pathlib import Path
+
+TABLE = Path(__file__).with_name("mutants.tsv")
+HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+
+# fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!-])>(?!=)", ">="),
+    (r"\+ 1'b1", "- 1'b1"),
+    (r"- 1'b1", "+ 1'b1"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"= !", "= "),
+    (r"& ~", "& "),
+    (r"(?<![&|])& (?!&)", "| "),
+]
+
+CONTROL = re.compile(r"valid|ready|state|ptr|count|grant|req|enable|_en\b|last|full|empty|free|busy|halt|run")
+SKIP = re.compile(r"^\s*(//|assert|assume|cover|module|endmodule|import|parameter|localparam|typedef|input|output|\.|\$)")
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, repl in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return code[: match.start()] + repl + code[match.end():] + text[len(code):]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit")
+    parser.add_argument("count", type=int)
+    parser.add_argument("test")
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    candidates = {"control": [], "data": []}
+    for name in args.files:
+        for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+            if SKIP.match(text) or "<=" not in text and "=" not in text and "if" not in text:
+                continue
+            if mutate(text) is None:
+                continue
+            kind = "control" if CONTROL.search(text) else "data"
+            candidates[kind].append(f"{name}\t{number}")
+
+    rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
+    next_id = len(rows)
+    for kind, want in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+        pool = "\n".join(candidates[kind]) + "\n"
+        drawn = subprocess.run(["shuf", "-n", str(want)], input=pool, text=True,
+                               capture_output=True, check=True).stdout.split("\n")
+        for entry in filter(None, drawn):
+            name, number = entry.split("\t")
+            text = Path(name).read_text().splitlines()[int(number) - 1]
+            new = mutate(text)
+            rows.append(f"M{next_id:02d}\t{args.unit}\t{name}\t{number}\t{kind}\t"
+                        f"{text.strip()}\t{new.strip()}\t{args.test}\n")
+            next_id += 1
+    TABLE.write_text("".join(rows))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,7 @@
+read_slang -f $(FILELIST) dv/models/fakeram7_64x256.sv --top $(TOP)
+hierarchy -check -top $(TOP)
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+stat -top $(TOP)
