@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test mutants clean
+.PHONY: all lint elab test mutants model clean
 
 all: lint elab test
 
@@ -30,3 +30,14 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+MURPHI_MODELS := mpim_order
+
+model: $(addprefix model-,$(MURPHI_MODELS))
+
+model-%:
+	@mkdir -p $(BUILD_DIR)/murphi
+	rumur dv/murphi/$*.m -o $(BUILD_DIR)/murphi/$*.c
+	cc -O2 -mcx16 -o $(BUILD_DIR)/murphi/$* $(BUILD_DIR)/murphi/$*.c -lpthread
+	timeout 300 $(BUILD_DIR)/murphi/$* > $(BUILD_DIR)/murphi/$*.out; status=$$?; tail -4 $(BUILD_DIR)/murphi/$*.out; \
+	  grep -q "No error found" $(BUILD_DIR)/murphi/$*.out && [ $$status -eq 0 ]

@@ -324,6 +324,9 @@ the arrival order of descriptors and of the clearing write. No write of a
 cancelled command becomes visible. A write to CONTROL.HALT_CLEAR while
 HALTED is clear has no effect. Context enables are not changed by a fault.
 
+An error response to a read of a command that is already cancelled is
+dropped and raises no fault.
+
 A write error is not a fault. The command completes with WRITE_ERROR, the
 error is counted and IRQ_STATUS.WRITE_ERROR is set, and younger commands
 continue.
@@ -370,6 +373,31 @@ The following orders are free, and a test must accept either outcome:
   data in the ring, but never hangs the engine.
 * The order between an APB write and host traffic is that of the cycle in
   which each takes effect.
+* A source sector whose youngest earlier writer is a queued command is
+  either read from the vault or taken from that command's result. An
+  error response injected on such a sector may therefore be seen or not.
+
+Model-checked ordering
+----------------------
+
+The ordering rules above are checked by a Murphi model of the messages
+(``dv/murphi/mpim_order.m``, run by ``make model``). It has two sectors and
+four arrivals drawn from host reads, host writes, single-sector copies
+that may meet a read error, and HALT_CLEAR, with vault requests served in
+any order except that engine writes to one sector keep command order. It
+checks every host read against arrival order, the final image, that no
+cancelled command writes, that no response reaches a state that does not
+expect it, and deadlock. It leaves out partial sectors, lane operations,
+buffer capacity, the ring and multi-sector commands, which the pipeline
+model and the simulations cover. Three counterexamples came up while it
+was written, and each is now a rule of this document and a test in the
+test plan. A read error of an already cancelled command raised a second
+fault that could never be taken, which deadlocked. A forwarded source
+missed an error placed on its sector, so such errors are placed only on
+sectors that no queued command writes. A younger command's write to a
+sector overtook an older one when writes were allowed to leave out of
+command order. With the host-write condition of the link rule removed
+(case R3 of the design review), the model fails on the final image.
 
 Vault side
 ----------

@@ -116,6 +116,12 @@ Ordering, forwarding and faults
    * - same-ID reads behind hold
      - The R5 sequence with more same-ID reads than the skid buffer holds
      - not built
+   * - cancelled read error
+     - A read error on a command already cancelled by an older fault raises no second fault
+     - not built
+   * - same-sector writes
+     - Three commands writing one sector, with sources ready in reverse order
+     - not built
 
 Floating point
 --------------
