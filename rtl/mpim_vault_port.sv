@@ -64,4 +64,601 @@ module mpim_vault_port
   output record_rsp_t vp_seq_rec_done_o
 );
 
+  localparam int unsigned HostTagW = VaultIdW - 1;
+  localparam int unsigned HostReadTags = VaultReadTags - EngineReadTags;
+  localparam int unsigned HostWriteTags = 1 << HostTagW;
+  localparam int unsigned RecordQueueDepth = 4;
+  localparam int unsigned RecordsInFlight = 32;
+  localparam int unsigned WriteOrderDepth = 2;
+  localparam int unsigned BurstCountW = BeatIdxW + 1;
+  localparam int unsigned ShareRatio = 6;
+  localparam int unsigned SharePhaseW = 3;
+  localparam logic [BurstCountW-1:0] OwedMax = '1;
+
+  typedef logic [HostTagW-1:0] host_tag_t;
+
+  typedef enum logic [1:0] {
+    WriteSrcEngine = 2'd0,
+    WriteSrcRecord = 2'd1,
+    WriteSrcHost   = 2'd2
+  } write_src_e;
+
+  typedef struct packed {
+    write_src_e src;
+    beat_idx_t  len;
+  } write_burst_t;
+
+  // lowest set bit as a tree of two-way choices, five levels deep
+  function automatic host_tag_t lowest_set(logic [HostWriteTags-1:0] vector);
+    logic [HostWriteTags-1:0] found;
+    host_tag_t index[HostWriteTags];
+    found = vector;
+    for (int node = 0; node < HostWriteTags; node++) begin
+      index[node] = '0;
+    end
+    for (int level = 0; level < HostTagW; level++) begin
+      for (int node = 0; node < (HostWriteTags >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | HostTagW'(1 << level);
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // ar arbitration
+  logic ar_hold_q;
+  logic ar_hold_host_q;
+  logic ar_engine_turn_q;
+  logic ar_host_eligible;
+  logic ar_grant_host;
+  logic ar_valid;
+  logic ar_handshake;
+  logic ar_host_handshake;
+  logic ar_engine_handshake;
+
+  logic [HostReadTags-1:0] host_rtag_free_q;
+  logic [HostReadTags-1:0] host_rtag_free_d;
+  logic [HostReadTags-1:0] host_rtag_spare;
+  host_tag_t host_rtag_next_q;
+  logic host_rtag_next_valid_q;
+  logic host_rtag_next_en;
+  host_piece_t host_rpiece_q[HostReadTags];
+
+  // ar is a pass-through, so a request shown to the vault keeps its source and
+  // tag until it is taken. Readies and valids that do not come from a reset
+  // flop are gated with rst_ni so that no transfer is seen while it is low.
+  assign ar_host_eligible = host_vp_ar_valid_i && host_rtag_next_valid_q;
+  assign ar_grant_host = ar_hold_q ? ar_hold_host_q
+                                   : ar_host_eligible &&
+                                     !(fetch_vp_ar_valid_i && ar_engine_turn_q);
+  assign ar_valid = rst_ni && (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
+  assign ar_handshake = ar_valid && vault_ar_ready_i;
+  assign ar_host_handshake = ar_handshake && ar_grant_host;
+  assign ar_engine_handshake = ar_handshake && !ar_grant_host;
+
+  assign vault_ar_valid_o = ar_valid;
+  assign vp_host_ar_ready_o = ar_host_handshake;
+  assign vp_fetch_ar_ready_o = ar_engine_handshake;
+
+  always_comb begin
+    vault_ar_o.size  = VaultAxiSize;
+    vault_ar_o.burst = AxiBurstIncr;
+    if (ar_grant_host) begin
+      vault_ar_o.id   = {VaultIdHost, host_rtag_next_q};
+      vault_ar_o.addr = host_vp_ar_i.addr;
+      vault_ar_o.len  = 8'(host_vp_ar_i.len);
+    end else begin
+      vault_ar_o.id   = {VaultIdEngine, fetch_vp_ar_i.tag};
+      vault_ar_o.addr = {fetch_vp_ar_i.sector, SectorOffW'(0)};
+      vault_ar_o.len  = 8'(BeatsPerSector - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q <= 1'b0;
+      ar_hold_host_q <= 1'b0;
+    end else begin
+      ar_hold_q <= ar_valid && !vault_ar_ready_i;
+      ar_hold_host_q <= ar_grant_host;
+    end
+  end
+
+  // the engine wins the next contested grant after the host passed it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_engine_turn_q <= 1'b0;
+    end else if (ar_engine_handshake) begin
+      ar_engine_turn_q <= 1'b0;
+    end else if (ar_host_handshake && fetch_vp_ar_valid_i) begin
+      ar_engine_turn_q <= 1'b1;
+    end
+  end
+
+  // r routing
+  logic r_host;
+  logic r_take;
+  logic r_engine_take;
+  logic r_host_take;
+  logic r_host_last;
+  host_tag_t r_host_tag;
+  logic host_r_valid_q;
+  logic host_r_room;
+  piece_rdata_t host_r_q;
+  logic fetch_r_valid_q;
+  engine_rdata_t fetch_r_q;
+
+  assign r_host = vault_r_i.id[VaultIdW-1] == VaultIdHost;
+  assign r_host_tag = vault_r_i.id[HostTagW-1:0];
+  assign host_r_room = !host_r_valid_q || host_vp_r_ready_i;
+  assign vault_r_ready_o = rst_ni && (!r_host || host_r_room);
+  assign r_take = vault_r_valid_i && vault_r_ready_o;
+  assign r_engine_take = r_take && !r_host;
+  assign r_host_take = r_take && r_host;
+  assign r_host_last = r_host_take && vault_r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_r_valid_q <= 1'b0;
+    end else begin
+      fetch_r_valid_q <= r_engine_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_engine_take) begin
+      fetch_r_q.tag  <= vault_r_i.id[EngineTagW-1:0];
+      fetch_r_q.data <= vault_r_i.data;
+      fetch_r_q.err  <= vault_r_i.resp[1];
+      fetch_r_q.last <= vault_r_i.last;
+    end
+  end
+
+  assign vp_fetch_r_valid_o = fetch_r_valid_q;
+  assign vp_fetch_r_o = fetch_r_q;
+
+  // host skid stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_r_valid_q <= 1'b0;
+    end else if (r_host_take) begin
+      host_r_valid_q <= 1'b1;
+    end else if (host_vp_r_ready_i) begin
+      host_r_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_host_take) begin
+      host_r_q.piece <= host_rpiece_q[r_host_tag];
+      host_r_q.data  <= vault_r_i.data;
+      host_r_q.err   <= vault_r_i.resp[1];
+      host_r_q.last  <= vault_r_i.last;
+    end
+  end
+
+  assign vp_host_r_valid_o = host_r_valid_q;
+  assign vp_host_r_o = host_r_q;
+
+  // host read tags
+  always_comb begin
+    host_rtag_free_d = host_rtag_free_q;
+    if (ar_host_handshake) begin
+      host_rtag_free_d[host_rtag_next_q] = 1'b0;
+    end
+    if (r_host_last) begin
+      host_rtag_free_d[r_host_tag] = 1'b1;
+    end
+  end
+
+  // the next tag is taken from registered state only, so a tag freed in this
+  // cycle is offered from the next one
+  assign host_rtag_next_en = !(ar_valid && ar_grant_host && !vault_ar_ready_i);
+  assign host_rtag_spare   = host_rtag_free_q & ~(HostReadTags'(1) << host_rtag_next_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_rtag_free_q <= '1;
+      host_rtag_next_q <= '0;
+      host_rtag_next_valid_q <= 1'b1;
+    end else begin
+      host_rtag_free_q <= host_rtag_free_d;
+      if (ar_host_handshake) begin
+        host_rtag_next_q <= lowest_set(HostWriteTags'(host_rtag_spare));
+        host_rtag_next_valid_q <= host_rtag_spare != '0;
+      end else if (host_rtag_next_en) begin
+        host_rtag_next_q <= lowest_set(HostWriteTags'(host_rtag_free_q));
+        host_rtag_next_valid_q <= host_rtag_free_q != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_host_handshake) begin
+      host_rpiece_q[host_rtag_next_q] <= host_vp_ar_i.piece;
+    end
+  end
+
+  // record queue
+  logic record_push_ready;
+  logic record_head_valid;
+  record_req_t record_head;
+  logic record_pop;
+  logic [$clog2(RecordQueueDepth+1)-1:0] record_queue_count;
+  logic record_in_order_q;
+
+  mpim_fifo #(
+    .data_t(record_req_t),
+    .Depth (RecordQueueDepth)
+  ) u_record_queue (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(seq_vp_rec_valid_i),
+    .push_data_i(seq_vp_rec_i),
+    .push_ready_o(record_push_ready),
+    .pop_valid_o(record_head_valid),
+    .pop_data_o(record_head),
+    .pop_ready_i(record_pop),
+    .count_o(record_queue_count)
+  );
+
+  assign vp_seq_rec_ready_o = rst_ni && record_push_ready;
+
+  // aw arbitration
+  logic aw_valid_q;
+  logic [VaultIdW-1:0] aw_id_q;
+  addr_t aw_addr_q;
+  beat_idx_t aw_len_q;
+  logic aw_room;
+  logic aw_host_eligible;
+  logic aw_record_eligible;
+  logic aw_host_owed;
+  logic aw_grant_host;
+  logic aw_grant_record;
+  logic aw_grant_engine;
+  logic aw_grant;
+  write_burst_t aw_burst;
+
+  logic order_push_ready;
+  logic order_valid;
+  write_burst_t order_head;
+  logic [$clog2(WriteOrderDepth+1)-1:0] order_count;
+
+  logic record_tag_push_ready;
+  logic record_tag_valid;
+  record_tag_t record_tag_head;
+  logic [$clog2(RecordsInFlight+1)-1:0] record_tag_count;
+
+  logic [HostWriteTags-1:0] host_wtag_free_q;
+  logic [HostWriteTags-1:0] host_wtag_free_d;
+  logic [HostWriteTags-1:0] host_wtag_spare;
+  host_tag_t host_wtag_next_q;
+  logic host_wtag_next_valid_q;
+  host_piece_t host_wpiece_q[HostWriteTags];
+
+  logic [SharePhaseW-1:0] share_phase_q;
+  logic [BurstCountW-1:0] share_owed_q;
+
+  logic w_valid_q;
+  vault_w_t w_q;
+  logic [BeatIdxW-1:0] w_beat_q;
+  logic w_room;
+  logic w_source_valid;
+  beat_data_t w_source_data;
+  beat_strb_t w_source_strb;
+  logic w_take;
+  logic w_last;
+  logic w_engine_take;
+
+  // a burst is granted only once the previous one is on its last beat, so the
+  // aw order never runs more than one burst ahead of w
+  assign aw_room = rst_ni && (!aw_valid_q || vault_aw_ready_i) &&
+                   (order_count == '0 ||
+                    (order_count == 1 && w_beat_q == order_head.len));
+
+  assign aw_host_eligible = host_vp_aw_valid_i && host_wtag_next_valid_q;
+  assign aw_record_eligible = record_head_valid && !record_in_order_q && record_tag_push_ready;
+  assign aw_host_owed = share_owed_q > BurstCountW'(host_vp_aw_i.len);
+
+  always_comb begin
+    aw_grant_host   = 1'b0;
+    aw_grant_record = 1'b0;
+    aw_grant_engine = 1'b0;
+    if (aw_room) begin
+      if (aw_host_eligible && aw_host_owed) begin
+        aw_grant_host = 1'b1;
+      end else if (aw_record_eligible) begin
+        aw_grant_record = 1'b1;
+      end else if (wb_vp_aw_valid_i) begin
+        aw_grant_engine = 1'b1;
+      end else if (aw_host_eligible) begin
+        aw_grant_host = 1'b1;
+      end
+    end
+  end
+
+  assign aw_grant = aw_grant_host || aw_grant_record || aw_grant_engine;
+  assign vp_host_aw_ready_o = aw_grant_host;
+  assign vp_wb_aw_ready_o = aw_grant_engine;
+
+  always_comb begin
+    aw_burst.src = WriteSrcEngine;
+    aw_burst.len = beat_idx_t'(BeatsPerSector - 1);
+    if (aw_grant_host) begin
+      aw_burst.src = WriteSrcHost;
+      aw_burst.len = host_vp_aw_i.len;
+    end else if (aw_grant_record) begin
+      aw_burst.src = WriteSrcRecord;
+      aw_burst.len = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_grant) begin
+      aw_valid_q <= 1'b1;
+    end else if (vault_aw_ready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_grant) begin
+      aw_len_q <= aw_burst.len;
+      if (aw_grant_host) begin
+        aw_id_q   <= {VaultIdHost, host_wtag_next_q};
+        aw_addr_q <= host_vp_aw_i.addr;
+      end else if (aw_grant_record) begin
+        aw_id_q   <= VaultAwIdRecord;
+        aw_addr_q <= record_head.addr;
+      end else begin
+        aw_id_q   <= VaultAwIdEngine;
+        aw_addr_q <= {wb_vp_aw_i, SectorOffW'(0)};
+      end
+    end
+  end
+
+  assign vault_aw_valid_o = aw_valid_q;
+  always_comb begin
+    vault_aw_o.id = aw_id_q;
+    vault_aw_o.addr = aw_addr_q;
+    vault_aw_o.len = 8'(aw_len_q);
+    vault_aw_o.size = VaultAxiSize;
+    vault_aw_o.burst = AxiBurstIncr;
+  end
+
+  mpim_fifo #(
+    .data_t(write_burst_t),
+    .Depth (WriteOrderDepth)
+  ) u_write_order (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(aw_grant),
+    .push_data_i(aw_burst),
+    .push_ready_o(order_push_ready),
+    .pop_valid_o(order_valid),
+    .pop_data_o(order_head),
+    .pop_ready_i(w_take && w_last),
+    .count_o(order_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_in_order_q <= 1'b0;
+    end else if (aw_grant_record) begin
+      record_in_order_q <= 1'b1;
+    end else if (record_pop) begin
+      record_in_order_q <= 1'b0;
+    end
+  end
+
+  // w follows the aw order
+  always_comb begin
+    unique case (order_head.src)
+      WriteSrcRecord: begin
+        w_source_valid = record_head_valid;
+        w_source_data  = record_head.data;
+        w_source_strb  = '1;
+      end
+      WriteSrcHost: begin
+        w_source_valid = host_vp_w_valid_i;
+        w_source_data  = host_vp_w_i.data;
+        w_source_strb  = host_vp_w_i.strb;
+      end
+      default: begin
+        w_source_valid = wb_vp_w_valid_i;
+        w_source_data  = wb_vp_w_i.data;
+        w_source_strb  = wb_vp_w_i.strb;
+      end
+    endcase
+  end
+
+  assign w_room = !w_valid_q || vault_w_ready_i;
+  assign w_take = order_valid && w_source_valid && w_room;
+  assign w_last = w_beat_q == order_head.len;
+  assign w_engine_take = w_take && order_head.src == WriteSrcEngine;
+  assign vp_wb_w_ready_o = w_engine_take;
+  assign vp_host_w_ready_o = w_take && order_head.src == WriteSrcHost;
+  assign record_pop = w_take && order_head.src == WriteSrcRecord;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_beat_q  <= '0;
+    end else begin
+      if (w_take) begin
+        w_valid_q <= 1'b1;
+      end else if (vault_w_ready_i) begin
+        w_valid_q <= 1'b0;
+      end
+      if (w_take) begin
+        w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // wlast comes from the granted length, never from the source
+  always_ff @(posedge clk_i) begin
+    if (w_take) begin
+      w_q.data <= w_source_data;
+      w_q.strb <= w_source_strb;
+      w_q.last <= w_last;
+    end
+  end
+
+  assign vault_w_valid_o = w_valid_q;
+  assign vault_w_o = w_q;
+
+  // host share of data beats
+  logic [1:0] share_engine_beats;
+  logic [SharePhaseW:0] share_phase_sum;
+  logic share_wrap;
+  logic [BurstCountW-1:0] share_owed_inc;
+  logic [BurstCountW-1:0] share_host_beats;
+
+  // one beat is owed to a waiting host piece for every six engine beats on r and
+  // w, one more than the one in eight that is required, so a finite window still
+  // shows the host at or above its share
+  assign share_engine_beats = 2'(r_engine_take) + 2'(w_engine_take);
+  assign share_phase_sum = (SharePhaseW + 1)'(share_phase_q) + (SharePhaseW + 1)'(share_engine_beats);
+  assign share_wrap = share_phase_sum >= (SharePhaseW + 1)'(ShareRatio);
+  assign share_owed_inc = (share_wrap && share_owed_q != OwedMax) ? share_owed_q + 1'b1
+                                                                  : share_owed_q;
+  assign share_host_beats = BurstCountW'(host_vp_aw_i.len) + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_phase_q <= '0;
+      share_owed_q  <= '0;
+    end else if (!host_vp_aw_valid_i) begin
+      share_phase_q <= '0;
+      share_owed_q  <= '0;
+    end else begin
+      share_phase_q <= share_wrap ? SharePhaseW'(share_phase_sum - (SharePhaseW + 1)'(ShareRatio))
+                                  : SharePhaseW'(share_phase_sum);
+      if (aw_grant_host) begin
+        share_owed_q <= (share_owed_inc > share_host_beats) ? share_owed_inc - share_host_beats
+                                                            : '0;
+      end else begin
+        share_owed_q <= share_owed_inc;
+      end
+    end
+  end
+
+  // b routing
+  logic b_take;
+  logic b_engine;
+  logic b_record;
+  logic b_host;
+  host_tag_t b_host_tag;
+  logic wb_b_valid_q;
+  logic wb_b_err_q;
+  logic record_done_valid_q;
+  record_rsp_t record_done_q;
+  logic host_b_valid_q;
+  piece_wrsp_t host_b_q;
+
+  assign vault_b_ready_o = rst_ni;
+  assign b_take = vault_b_valid_i && rst_ni;
+  assign b_engine = b_take && vault_b_i.id == VaultAwIdEngine;
+  assign b_record = b_take && vault_b_i.id == VaultAwIdRecord;
+  assign b_host = b_take && vault_b_i.id[VaultIdW-1] == VaultIdHost;
+  assign b_host_tag = vault_b_i.id[HostTagW-1:0];
+
+  mpim_fifo #(
+    .data_t(record_tag_t),
+    .Depth (RecordsInFlight)
+  ) u_record_tags (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(aw_grant_record),
+    .push_data_i(record_head.tag),
+    .push_ready_o(record_tag_push_ready),
+    .pop_valid_o(record_tag_valid),
+    .pop_data_o(record_tag_head),
+    .pop_ready_i(b_record),
+    .count_o(record_tag_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_b_valid_q <= 1'b0;
+      record_done_valid_q <= 1'b0;
+      host_b_valid_q <= 1'b0;
+    end else begin
+      wb_b_valid_q <= b_engine;
+      record_done_valid_q <= b_record;
+      host_b_valid_q <= b_host;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_engine) begin
+      wb_b_err_q <= vault_b_i.resp[1];
+    end
+    if (b_record) begin
+      record_done_q.tag <= record_tag_head;
+      record_done_q.err <= vault_b_i.resp[1];
+    end
+    if (b_host) begin
+      host_b_q.piece <= host_wpiece_q[b_host_tag];
+      host_b_q.err   <= vault_b_i.resp[1];
+    end
+  end
+
+  // host write tags
+  always_comb begin
+    host_wtag_free_d = host_wtag_free_q;
+    if (aw_grant_host) begin
+      host_wtag_free_d[host_wtag_next_q] = 1'b0;
+    end
+    if (b_host) begin
+      host_wtag_free_d[b_host_tag] = 1'b1;
+    end
+  end
+
+  assign host_wtag_spare = host_wtag_free_q & ~(HostWriteTags'(1) << host_wtag_next_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_wtag_free_q <= '1;
+      host_wtag_next_q <= '0;
+      host_wtag_next_valid_q <= 1'b1;
+    end else begin
+      host_wtag_free_q <= host_wtag_free_d;
+      if (aw_grant_host) begin
+        host_wtag_next_q <= lowest_set(host_wtag_spare);
+        host_wtag_next_valid_q <= host_wtag_spare != '0;
+      end else begin
+        host_wtag_next_q <= lowest_set(host_wtag_free_q);
+        host_wtag_next_valid_q <= host_wtag_free_q != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_grant_host) begin
+      host_wpiece_q[host_wtag_next_q] <= host_vp_aw_i.piece;
+    end
+  end
+
+  assign vp_wb_b_valid_o = wb_b_valid_q;
+  assign vp_wb_b_err_o = wb_b_err_q;
+  assign vp_seq_rec_done_valid_o = record_done_valid_q;
+  assign vp_seq_rec_done_o = record_done_q;
+  assign vp_host_b_valid_o = host_b_valid_q;
+  assign vp_host_b_o = host_b_q;
+
+  // bits read by the checker only
+  logic unused_bits;
+  assign unused_bits = ^{
+    host_vp_w_i.last,
+    wb_vp_w_i.last,
+    record_queue_count,
+    record_tag_count,
+    record_tag_valid,
+    order_push_ready
+  };
+
 endmodule
