@@ -517,9 +517,9 @@ module mpim_vault_port
   logic [BurstCountW-1:0] share_owed_inc;
   logic [BurstCountW-1:0] share_host_beats;
 
-  // one beat is owed to a waiting host piece for every six engine beats on r and
-  // w, one more than the one in eight that is required, so a finite window still
-  // shows the host at or above its share
+  // a waiting host piece is owed one beat for every six engine beats on r and w.
+  // that gives the host one beat in seven rather than the one in eight it needs,
+  // so a finite measurement window still shows at least its share.
   assign share_engine_beats = 2'(r_engine_take) + 2'(w_engine_take);
   assign share_phase_sum = (SharePhaseW + 1)'(share_phase_q) + (SharePhaseW + 1)'(share_engine_beats);
   assign share_wrap = share_phase_sum >= (SharePhaseW + 1)'(ShareRatio);
