@@ -31,7 +31,7 @@ mutants:
 clean:
 	rm -rf $(BUILD_DIR)
 
-MURPHI_MODELS := mpim_order
+MURPHI_MODELS := mpim_order mpim_pipe
 
 model: $(addprefix model-,$(MURPHI_MODELS))
 

@@ -209,9 +209,12 @@ B_SCALAR is allowed for ADD to SRA and for FADD, FSUB and FMUL.
 
 Floating-point operations round to nearest even, keep subnormal inputs and
 outputs, detect tininess after rounding, and return the canonical quiet
-NaN (0x7FC00000, 0x7FF8000000000000) for every NaN result. Each command
+NaN (0x7FC00000, 0x7FF8000000000000) for every NaN result. Underflow is
+raised for a tiny result that is also inexact. FMA raises invalid for
+zero times infinity even when the addend is a quiet NaN. Each command
 collects the sticky flags invalid, overflow, underflow and inexact over
-the elements within LENGTH, and the record carries them.
+the elements within LENGTH, and the record carries them for statuses OK
+and WRITE_ERROR. They are zero for every other status.
 
 Operands
 --------
@@ -399,6 +402,24 @@ sector overtook an older one when writes were allowed to leave out of
 command order. With the host-write condition of the link rule removed
 (case R3 of the design review), the model fails on the final image.
 
+A second Murphi model (``dv/murphi/mpim_pipe.m``) runs the fetch walkers,
+the slot table with its states and use counts, the reserve, the link cap,
+the lanes, the writeback walkers, the frontier and the record queue one
+clock cycle per rule, with vault reads returning and writes acknowledged
+in any cycle. It has two ports, three slots per bank with a reserve of
+one, a queue of two entries, three commands per run over four sectors,
+one read tag per port, COPY commands that may link to an older result and
+one-source lane operations that compute in place. It checks that slots are
+filled, computed and freed only in the states that allow it, that every
+command reads the version that arrival order gives, the final image, the
+order of records, and that the engine never stops while work is left and
+the vault owes nothing. It leaves out source B, fresh result slots for
+linked lane operations, faults, host accesses and partial sectors. At
+this size, removing either the reserve or the link cap alone still leaves
+no deadlock, because each rule covers the other, and removing the
+frontier check from the writeback fails on data. Bounded progress of the
+oldest command at larger sizes is left to the formal proof.
+
 Vault side
 ----------
 
@@ -439,8 +460,10 @@ Registers
 ---------
 
 The registers are 32 bits wide at word addresses. An access to an
-unmapped address, or a write with PSTRB other than 0xF, gets PSLVERR and
-changes nothing. PREADY is high in every access phase.
+unmapped or unaligned address, or a write with PSTRB other than 0xF, gets
+PSLVERR and changes nothing. A write to a read-only register is ignored
+without an error. Reserved bits read as zero. PREADY is high in every
+access phase.
 
 ======= ================= ====== ========== ===========================================
 Offset  Name              Access Reset      Fields
