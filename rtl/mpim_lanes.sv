@@ -43,4 +43,339 @@ module mpim_lanes
   output logic lanes_regs_operand_wait_o
 );
 
+  localparam int unsigned OpQueueDepth = 16;
+  localparam int unsigned ReadAheadDepth = 5;
+  localparam int unsigned LaneLatency = 10;
+  localparam int unsigned ResultDepth = LaneLatency + 2;
+  localparam int unsigned FoundDepth = 8;
+  localparam int unsigned CompleteDepth = 32;
+  localparam int unsigned ReleaseSlice = NumLaneSlices - 1;
+  localparam int unsigned AheadCntW = $clog2(OpQueueDepth + 1);
+
+  // the head is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_ptr_t unused_head_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_head_ptr = seq_head_ptr_i;
+
+  typedef struct packed {
+    slot_ref_t a_ref;
+    cmd_idx_t  cmd;
+    logic      first;
+    logic      last;
+  } complete_t;
+
+  // lookup walks of a and b
+  logic dispatch_lookup_flush;
+  cmd_ptr_t dispatch_lookup_flush_ptr;
+  logic [1:0] lookup_dispatch_valid;
+  // walk positions of the lookup results are compared by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_ptr_t [1:0] lookup_dispatch_ptr;
+  sector_idx_t [1:0] lookup_dispatch_sector;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_ref_t [1:0] lookup_dispatch_ref;
+  logic [1:0] dispatch_lookup_pop;
+
+  for (genvar operand = 0; operand < 2; operand++) begin : g_lookup
+    mpim_lanes_lookup #(
+      .NumPorts(NumPorts),
+      .QueueDepth(QueueDepth),
+      .FpEnable(FpEnable),
+      .Operand((operand == 0) ? OperandA : OperandB),
+      .FoundDepth(FoundDepth)
+    ) u_lookup (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .seq_cmd_table_i(seq_cmd_table_i),
+      .seq_tail_ptr_i(seq_tail_ptr_i),
+      .dispatch_lookup_flush_i(dispatch_lookup_flush),
+      .dispatch_lookup_flush_ptr_i(dispatch_lookup_flush_ptr),
+      .lookup_opbuf_valid_o(lanes_opbuf_lookup_valid_o[operand]),
+      .lookup_opbuf_req_o(lanes_opbuf_lookup_o[operand]),
+      .opbuf_lookup_ready_i(opbuf_lanes_lookup_ready_i[operand]),
+      .opbuf_lookup_rsp_valid_i(opbuf_lanes_lookup_rsp_valid_i[operand]),
+      .opbuf_lookup_rsp_i(opbuf_lanes_lookup_rsp_i[operand]),
+      .lookup_dispatch_valid_o(lookup_dispatch_valid[operand]),
+      .lookup_dispatch_ptr_o(lookup_dispatch_ptr[operand]),
+      .lookup_dispatch_sector_o(lookup_dispatch_sector[operand]),
+      .lookup_dispatch_ref_o(lookup_dispatch_ref[operand]),
+      .dispatch_lookup_pop_i(dispatch_lookup_pop[operand])
+    );
+  end
+
+  // dispatcher
+  logic [NumLaneSlices-1:0] slice_dispatch_pop;
+  logic complete_pop;
+  logic dispatch_valid;
+  opcode_e dispatch_opcode;
+  etype_e dispatch_etype;
+  cond_e dispatch_cond;
+  logic dispatch_b_vector;
+  logic [63:0] dispatch_scalar;
+  slot_ref_t dispatch_a_ref;
+  slot_ref_t dispatch_b_ref;
+  cmd_idx_t dispatch_cmd;
+  logic dispatch_first;
+  logic dispatch_last;
+
+  mpim_lanes_dispatch #(
+    .QueueDepth(QueueDepth),
+    .FpEnable(FpEnable),
+    .OpQueueDepth(OpQueueDepth),
+    .CompleteDepth(CompleteDepth)
+  ) u_dispatch (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .seq_cmd_table_i(seq_cmd_table_i),
+    .seq_tail_ptr_i(seq_tail_ptr_i),
+    .lookup_a_dispatch_valid_i(lookup_dispatch_valid[0]),
+    .lookup_a_dispatch_ref_i(lookup_dispatch_ref[0]),
+    .dispatch_lookup_a_pop_o(dispatch_lookup_pop[0]),
+    .lookup_b_dispatch_valid_i(lookup_dispatch_valid[1]),
+    .lookup_b_dispatch_ref_i(lookup_dispatch_ref[1]),
+    .dispatch_lookup_b_pop_o(dispatch_lookup_pop[1]),
+    .dispatch_lookup_flush_o(dispatch_lookup_flush),
+    .dispatch_lookup_flush_ptr_o(dispatch_lookup_flush_ptr),
+    .slice_dispatch_pop_i(slice_dispatch_pop),
+    .complete_dispatch_pop_i(complete_pop),
+    .dispatch_slice_valid_o(dispatch_valid),
+    .dispatch_slice_opcode_o(dispatch_opcode),
+    .dispatch_slice_etype_o(dispatch_etype),
+    .dispatch_slice_cond_o(dispatch_cond),
+    .dispatch_slice_b_vector_o(dispatch_b_vector),
+    .dispatch_slice_scalar_o(dispatch_scalar),
+    .dispatch_slice_a_ref_o(dispatch_a_ref),
+    .dispatch_slice_b_ref_o(dispatch_b_ref),
+    .dispatch_slice_cmd_o(dispatch_cmd),
+    .dispatch_slice_first_o(dispatch_first),
+    .dispatch_slice_last_o(dispatch_last),
+    .dispatch_regs_operand_wait_o(lanes_regs_operand_wait_o)
+  );
+
+  // skew chain, slice k sees a sector k cycles after slice 0
+  logic [NumLaneSlices-1:0] skew_valid_q;
+  opcode_e [NumLaneSlices-1:0] skew_opcode_q;
+  etype_e [NumLaneSlices-1:0] skew_etype_q;
+  cond_e [NumLaneSlices-1:0] skew_cond_q;
+  logic [NumLaneSlices-1:0] skew_b_vector_q;
+  logic [NumLaneSlices-1:0][63:0] skew_scalar_q;
+  slot_ref_t [NumLaneSlices-1:0] skew_a_ref_q;
+  slot_ref_t [NumLaneSlices-1:0] skew_b_ref_q;
+
+  always_comb begin
+    skew_valid_q[0] = dispatch_valid;
+    skew_opcode_q[0] = dispatch_opcode;
+    skew_etype_q[0] = dispatch_etype;
+    skew_cond_q[0] = dispatch_cond;
+    skew_b_vector_q[0] = dispatch_b_vector;
+    skew_scalar_q[0] = dispatch_scalar;
+    skew_a_ref_q[0] = dispatch_a_ref;
+    skew_b_ref_q[0] = dispatch_b_ref;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew_valid_q[NumLaneSlices-1:1] <= '0;
+    end else begin
+      skew_valid_q[NumLaneSlices-1:1] <= skew_valid_q[NumLaneSlices-2:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slice = 1; slice < NumLaneSlices; slice++) begin
+      if (skew_valid_q[slice-1]) begin
+        skew_opcode_q[slice] <= skew_opcode_q[slice-1];
+        skew_etype_q[slice] <= skew_etype_q[slice-1];
+        skew_cond_q[slice] <= skew_cond_q[slice-1];
+        skew_b_vector_q[slice] <= skew_b_vector_q[slice-1];
+        skew_scalar_q[slice] <= skew_scalar_q[slice-1];
+        skew_a_ref_q[slice] <= skew_a_ref_q[slice-1];
+        skew_b_ref_q[slice] <= skew_b_ref_q[slice-1];
+      end
+    end
+  end
+
+  // every slice reads its own beat of the b slot and the last slice carries release_use, so its
+  // b read is held until each other slice has been granted the b read of that sector, which keeps
+  // the release last even when refused grants break the skew order
+  logic [NumLaneSlices-1:0] b_grant;
+  logic [ReleaseSlice-1:0][AheadCntW-1:0] b_ahead_q;
+  logic [ReleaseSlice-1:0] b_ahead;
+  logic [NumLaneSlices-1:0] release_b_enable;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      b_grant[slice] = lanes_opbuf_rd_valid_o[NumLaneSlices+slice] &&
+          opbuf_lanes_rd_ready_i[NumLaneSlices+slice];
+    end
+    for (int unsigned slice = 0; slice < ReleaseSlice; slice++) begin
+      b_ahead[slice] = (b_ahead_q[slice] != '0);
+    end
+    release_b_enable = '1;
+    release_b_enable[ReleaseSlice] = &b_ahead;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ahead_q <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < ReleaseSlice; slice++) begin
+        if (b_grant[slice] != b_grant[ReleaseSlice]) begin
+          b_ahead_q[slice] <= b_grant[slice] ? b_ahead_q[slice] + 1'b1 : b_ahead_q[slice] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // slices
+  logic [NumLaneSlices-1:0] wr_grant;
+  fp_flags_t [NumLaneSlices-1:0] wr_flags;
+  logic [NumLaneSlices-1:0] slice_active;
+
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice
+    mpim_lanes_slice #(
+      .Slice(slice),
+      .OpQueueDepth(OpQueueDepth),
+      .ReadAheadDepth(ReadAheadDepth),
+      .LaneLatency(LaneLatency),
+      .ResultDepth(ResultDepth)
+    ) u_slice (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .skew_slice_valid_i(skew_valid_q[slice]),
+      .skew_slice_opcode_i(skew_opcode_q[slice]),
+      .skew_slice_etype_i(skew_etype_q[slice]),
+      .skew_slice_cond_i(skew_cond_q[slice]),
+      .skew_slice_b_vector_i(skew_b_vector_q[slice]),
+      .skew_slice_scalar_i(skew_scalar_q[slice]),
+      .skew_slice_a_ref_i(skew_a_ref_q[slice]),
+      .skew_slice_b_ref_i(skew_b_ref_q[slice]),
+      .slice_dispatch_pop_o(slice_dispatch_pop[slice]),
+      .release_slice_b_enable_i(release_b_enable[slice]),
+      .slice_opbuf_a_rd_valid_o(lanes_opbuf_rd_valid_o[slice]),
+      .slice_opbuf_a_rd_o(lanes_opbuf_rd_o[slice]),
+      .opbuf_slice_a_rd_ready_i(opbuf_lanes_rd_ready_i[slice]),
+      .opbuf_slice_a_data_valid_i(opbuf_lanes_rd_valid_i[slice]),
+      .opbuf_slice_a_data_i(opbuf_lanes_rd_data_i[slice]),
+      .slice_opbuf_b_rd_valid_o(lanes_opbuf_rd_valid_o[NumLaneSlices+slice]),
+      .slice_opbuf_b_rd_o(lanes_opbuf_rd_o[NumLaneSlices+slice]),
+      .opbuf_slice_b_rd_ready_i(opbuf_lanes_rd_ready_i[NumLaneSlices+slice]),
+      .opbuf_slice_b_data_valid_i(opbuf_lanes_rd_valid_i[NumLaneSlices+slice]),
+      .opbuf_slice_b_data_i(opbuf_lanes_rd_data_i[NumLaneSlices+slice]),
+      .slice_opbuf_wr_valid_o(lanes_opbuf_wr_valid_o[slice]),
+      .slice_opbuf_wr_o(lanes_opbuf_wr_o[slice]),
+      .slice_opbuf_wr_flags_o(wr_flags[slice]),
+      .opbuf_slice_wr_ready_i(opbuf_lanes_wr_ready_i[slice]),
+      .slice_regs_active_o(slice_active[slice])
+    );
+
+    assign wr_grant[slice] = lanes_opbuf_wr_valid_o[slice] && opbuf_lanes_wr_ready_i[slice];
+  end
+
+  // completion, in dispatch order once every slice has written its beat
+  complete_t dispatch_complete;
+  logic complete_valid;
+  complete_t complete_head;
+  logic [NumLaneSlices-1:0] written_valid;
+  fp_flags_t [NumLaneSlices-1:0] written_flags;
+  fp_flags_t sector_flags;
+
+  // space in these queues is guaranteed by the dispatcher credit, the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic complete_push_ready;
+  logic [$clog2(CompleteDepth+1)-1:0] complete_count;
+  logic [NumLaneSlices-1:0] written_push_ready;
+  logic [NumLaneSlices-1:0][$clog2(CompleteDepth+1)-1:0] written_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dispatch_complete.a_ref = dispatch_a_ref;
+  assign dispatch_complete.cmd   = dispatch_cmd;
+  assign dispatch_complete.first = dispatch_first;
+  assign dispatch_complete.last  = dispatch_last;
+
+  mpim_fifo #(
+    .data_t(complete_t),
+    .Depth (CompleteDepth)
+  ) u_complete (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(dispatch_valid),
+    .push_data_i(dispatch_complete),
+    .push_ready_o(complete_push_ready),
+    .pop_valid_o(complete_valid),
+    .pop_data_o(complete_head),
+    .pop_ready_i(complete_pop),
+    .count_o(complete_count)
+  );
+
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_written
+    mpim_fifo #(
+      .data_t(fp_flags_t),
+      .Depth (CompleteDepth)
+    ) u_written (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(wr_grant[slice]),
+      .push_data_i(wr_flags[slice]),
+      .push_ready_o(written_push_ready[slice]),
+      .pop_valid_o(written_valid[slice]),
+      .pop_data_o(written_flags[slice]),
+      .pop_ready_i(complete_pop),
+      .count_o(written_count[slice])
+    );
+  end
+
+  assign complete_pop = complete_valid && (&written_valid);
+
+  always_comb begin
+    sector_flags = '0;
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      sector_flags = sector_flags | written_flags[slice];
+    end
+  end
+
+  // result-ready, sticky flags and activity
+  logic result_ready_valid_q;
+  slot_ref_t result_ready_q;
+  logic flags_valid_q;
+  cmd_idx_t flags_cmd_q;
+  fp_flags_t flags_q;
+  fp_flags_t flags_sticky_q;
+  fp_flags_t flags_command;
+  logic active_q;
+
+  assign flags_command = (complete_head.first ? '0 : flags_sticky_q) | sector_flags;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_ready_valid_q <= 1'b0;
+      flags_valid_q <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      result_ready_valid_q <= complete_pop;
+      flags_valid_q <= complete_pop && complete_head.last;
+      active_q <= |slice_active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (complete_pop) begin
+      result_ready_q <= complete_head.a_ref;
+      flags_sticky_q <= flags_command;
+    end
+    if (complete_pop && complete_head.last) begin
+      flags_cmd_q <= complete_head.cmd;
+      flags_q <= flags_command;
+    end
+  end
+
+  assign lanes_opbuf_result_ready_valid_o = result_ready_valid_q;
+  assign lanes_opbuf_result_ready_o = result_ready_q;
+  assign lanes_seq_flags_valid_o = flags_valid_q;
+  assign lanes_seq_flags_cmd_o = flags_cmd_q;
+  assign lanes_seq_flags_o = flags_q;
+  assign lanes_regs_active_o = active_q;
+
 endmodule

@@ -1,0 +1,316 @@
+module mpim_lanes_checker
+  import mpim_pkg::*;
+#(
+  parameter  int unsigned QueueDepth = DefQueueDepth,
+  localparam int unsigned NumReaders = 2 * NumLaneSlices
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input cmd_ptr_t seq_head_ptr_i,
+  input cmd_ptr_t seq_tail_ptr_i,
+
+  input logic         [1:0] lanes_opbuf_lookup_valid_o,
+  input slot_lookup_t [1:0] lanes_opbuf_lookup_o,
+  input logic         [1:0] opbuf_lanes_lookup_ready_i,
+  input logic         [1:0] opbuf_lanes_lookup_rsp_valid_i,
+
+  input logic      [NumReaders-1:0] lanes_opbuf_rd_valid_o,
+  input buf_rreq_t [NumReaders-1:0] lanes_opbuf_rd_o,
+  input logic      [NumReaders-1:0] opbuf_lanes_rd_ready_i,
+  input logic      [NumReaders-1:0] opbuf_lanes_rd_valid_i,
+
+  input logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_o,
+  input buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_o,
+  input logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_i,
+
+  input logic      lanes_opbuf_result_ready_valid_o,
+  input slot_ref_t lanes_opbuf_result_ready_o,
+  input logic      lanes_seq_flags_valid_o,
+  input cmd_idx_t  lanes_seq_flags_cmd_o,
+
+  input logic              dispatch_valid,
+  input logic              dispatch_b_vector,
+  input slot_ref_t         dispatch_a_ref,
+  input slot_ref_t         dispatch_b_ref,
+  input cmd_idx_t          dispatch_cmd,
+  input logic              dispatch_last,
+  input logic        [1:0] lookup_dispatch_valid,
+  input cmd_ptr_t    [1:0] lookup_dispatch_ptr,
+  input sector_idx_t [1:0] lookup_dispatch_sector,
+  input logic        [1:0] dispatch_lookup_pop
+);
+
+  function automatic cmd_ptr_t age(cmd_ptr_t ptr);
+    return (ptr >= seq_head_ptr_i) ? ptr - seq_head_ptr_i :
+        ptr + cmd_ptr_t'(2 * QueueDepth) - seq_head_ptr_i;
+  endfunction
+
+  // answers of requests made before a reset are not expected after it
+  logic [1:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  // requests hold until granted
+  for (genvar port = 0; port < 2; port++) begin : g_lookup_stable
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_lookup_valid_o[port] && !opbuf_lanes_lookup_ready_i[port] |=>
+        lanes_opbuf_lookup_valid_o[port] && $stable(
+        lanes_opbuf_lookup_o[port]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_reset_q >= 2'(LookupLatency) |-> opbuf_lanes_lookup_rsp_valid_i[port] ==
+        $past(
+        lanes_opbuf_lookup_valid_o[port] && opbuf_lanes_lookup_ready_i[port], LookupLatency
+    ));
+  end
+
+  for (genvar reader = 0; reader < NumReaders; reader++) begin : g_read_stable
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_rd_valid_o[reader] && !opbuf_lanes_rd_ready_i[reader] |=>
+        lanes_opbuf_rd_valid_o[reader] && $stable(
+        lanes_opbuf_rd_o[reader]
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_reset_q == 2'(BufReadLatency) |-> opbuf_lanes_rd_valid_i[reader] ==
+        $past(
+        lanes_opbuf_rd_valid_o[reader] && opbuf_lanes_rd_ready_i[reader], BufReadLatency
+    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_rd_valid_o[reader] |->
+        lanes_opbuf_rd_o[reader].release_use == (reader == NumReaders - 1));
+  end
+
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_write_stable
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_wr_valid_o[slice] && !opbuf_lanes_wr_ready_i[slice] |=>
+        lanes_opbuf_wr_valid_o[slice] && $stable(
+        lanes_opbuf_wr_o[slice]
+    ));
+  end
+
+  // queues never overflow or underflow
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice_queues
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_a_request.push_valid_i &&
+        !g_slice[slice].u_slice.u_a_request.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_b_request.push_valid_i &&
+        !g_slice[slice].u_slice.u_b_request.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_op.push_valid_i && !g_slice[slice].u_slice.u_op.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_a_data.push_valid_i &&
+        !g_slice[slice].u_slice.u_a_data.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_b_data.push_valid_i &&
+        !g_slice[slice].u_slice.u_b_data.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_result.push_valid_i &&
+        !g_slice[slice].u_slice.u_result.push_ready_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_written[slice].u_written.push_valid_i && !g_written[slice].u_written.push_ready_o));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_a_request.pop_ready_i &&
+        !g_slice[slice].u_slice.u_a_request.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_b_request.pop_ready_i &&
+        !g_slice[slice].u_slice.u_b_request.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_op.pop_ready_i && !g_slice[slice].u_slice.u_op.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_a_data.pop_ready_i &&
+        !g_slice[slice].u_slice.u_a_data.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_b_data.pop_ready_i &&
+        !g_slice[slice].u_slice.u_b_data.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_slice[slice].u_slice.u_result.pop_ready_i &&
+        !g_slice[slice].u_slice.u_result.pop_valid_o));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(g_written[slice].u_written.pop_ready_i && !g_written[slice].u_written.pop_valid_o));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_complete.push_valid_i && !u_complete.push_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_complete.pop_ready_i && !u_complete.pop_valid_o));
+
+  for (genvar port = 0; port < 2; port++) begin : g_found_queue
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_lookup[port].u_lookup.found_push |->
+        (int'(g_lookup[port].u_lookup.found_count_q) < int'(g_lookup[port].u_lookup.FoundDepth)) ||
+        g_lookup[port].u_lookup.found_pop);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dispatch_lookup_pop[port] |-> lookup_dispatch_valid[port]);
+  end
+
+  // the dispatcher stays inside the visible window and takes the sectors it expects
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age(
+      u_dispatch.cmd_ptr_q
+  ) <= age(
+      seq_tail_ptr_i
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_lookup_pop[0] |->
+      lookup_dispatch_ptr[0] == u_dispatch.cmd_ptr_q &&
+      lookup_dispatch_sector[0] == u_dispatch.sector_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_lookup_pop[1] |->
+      lookup_dispatch_ptr[1] == u_dispatch.cmd_ptr_q &&
+      lookup_dispatch_sector[1] == u_dispatch.sector_q);
+
+  // scoreboard of dispatched sectors, every slice reads and writes them in dispatch order, the
+  // last b read of a sector alone carries release_use, and result-ready and flags keep the order
+  localparam int unsigned RingSize = 1024;
+  localparam int unsigned RingW = $clog2(RingSize);
+
+  slot_ref_t a_refs[RingSize];
+  slot_ref_t b_refs[RingSize];
+  logic last_flags[RingSize];
+  cmd_idx_t cmds[RingSize];
+  longint dispatched_q;
+  longint b_dispatched_q;
+  longint completed_q;
+  longint a_reads_q[NumLaneSlices];
+  longint b_reads_q[NumLaneSlices];
+  longint writes_q[NumLaneSlices];
+
+  function automatic logic [RingW-1:0] ring(longint count);
+    return RingW'(count % RingSize);
+  endfunction
+
+  function automatic logic is_expected(longint count, longint limit, slot_ref_t expected,
+                                       port_idx_t bank, slot_idx_t slot, beat_idx_t beat,
+                                       beat_idx_t slice);
+    return (count < limit) && (bank == expected.bank) && (slot == expected.slot) && (beat == slice);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatched_q   <= 0;
+      b_dispatched_q <= 0;
+    end else if (dispatch_valid) begin
+      a_refs[ring(dispatched_q)] <= dispatch_a_ref;
+      last_flags[ring(dispatched_q)] <= dispatch_last;
+      cmds[ring(dispatched_q)] <= dispatch_cmd;
+      dispatched_q <= dispatched_q + 1;
+      if (dispatch_b_vector) begin
+        b_refs[ring(b_dispatched_q)] <= dispatch_b_ref;
+        b_dispatched_q <= b_dispatched_q + 1;
+      end
+    end
+  end
+
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice_order
+    localparam int unsigned BReader = NumLaneSlices + slice;
+    localparam beat_idx_t Beat = beat_idx_t'(slice);
+
+    logic a_read;
+    logic b_read;
+    logic write;
+    logic a_expected;
+    logic b_expected;
+    logic write_expected;
+
+    assign a_read = lanes_opbuf_rd_valid_o[slice] && opbuf_lanes_rd_ready_i[slice];
+    assign b_read = lanes_opbuf_rd_valid_o[BReader] && opbuf_lanes_rd_ready_i[BReader];
+    assign write = lanes_opbuf_wr_valid_o[slice] && opbuf_lanes_wr_ready_i[slice];
+    assign a_expected = is_expected(
+        a_reads_q[slice],
+        dispatched_q,
+        a_refs[ring(
+            a_reads_q[slice]
+        )],
+        lanes_opbuf_rd_o[slice].bank,
+        lanes_opbuf_rd_o[slice].slot,
+        lanes_opbuf_rd_o[slice].beat,
+        Beat
+    );
+    assign b_expected = is_expected(
+        b_reads_q[slice],
+        b_dispatched_q,
+        b_refs[ring(
+            b_reads_q[slice]
+        )],
+        lanes_opbuf_rd_o[BReader].bank,
+        lanes_opbuf_rd_o[BReader].slot,
+        lanes_opbuf_rd_o[BReader].beat,
+        Beat
+    );
+    assign write_expected = is_expected(
+        writes_q[slice],
+        dispatched_q,
+        a_refs[ring(
+            writes_q[slice]
+        )],
+        lanes_opbuf_wr_o[slice].bank,
+        lanes_opbuf_wr_o[slice].slot,
+        lanes_opbuf_wr_o[slice].beat,
+        Beat
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        a_reads_q[slice] <= 0;
+        b_reads_q[slice] <= 0;
+        writes_q[slice]  <= 0;
+      end else begin
+        if (a_read) begin
+          assert (a_expected)
+          else $error("slice %0d read a out of order", slice);
+          a_reads_q[slice] <= a_reads_q[slice] + 1;
+        end
+
+        if (b_read) begin
+          assert (b_expected)
+          else $error("slice %0d read b out of order", slice);
+          if (lanes_opbuf_rd_o[BReader].release_use) begin
+            for (int other = 0; other < NumLaneSlices; other++) begin
+              assert (other == slice || b_reads_q[other] > b_reads_q[slice])
+              else $error("b slot released before slice %0d read it", other);
+            end
+          end
+          b_reads_q[slice] <= b_reads_q[slice] + 1;
+        end
+
+        if (write) begin
+          assert (write_expected)
+          else $error("slice %0d wrote out of order", slice);
+          writes_q[slice] <= writes_q[slice] + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= 0;
+    end else if (lanes_opbuf_result_ready_valid_o) begin
+      assert (completed_q < dispatched_q && lanes_opbuf_result_ready_o == a_refs[ring(completed_q)])
+      else $error("result-ready out of dispatch order");
+      for (int slice = 0; slice < NumLaneSlices; slice++) begin
+        assert (writes_q[slice] > completed_q)
+        else $error("result-ready before slice %0d wrote its beat", slice);
+      end
+      assert (lanes_seq_flags_valid_o == last_flags[ring(completed_q)])
+      else $error("flags pulse does not match the last sector");
+      assert (!lanes_seq_flags_valid_o || lanes_seq_flags_cmd_o == cmds[ring(completed_q)])
+      else $error("flags pulse names the wrong command");
+      completed_q <= completed_q + 1;
+    end else begin
+      assert (!lanes_seq_flags_valid_o)
+      else $error("flags pulse without a completed sector");
+    end
+  end
+
+endmodule
+
+bind mpim_lanes mpim_lanes_checker #(.QueueDepth(QueueDepth)) u_mpim_lanes_checker (.*);

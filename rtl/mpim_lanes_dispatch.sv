@@ -1,0 +1,194 @@
+module mpim_lanes_dispatch
+  import mpim_pkg::*;
+#(
+  parameter int unsigned QueueDepth = DefQueueDepth,
+  parameter bit FpEnable = 1'b1,
+  parameter int unsigned OpQueueDepth = 16,
+  parameter int unsigned CompleteDepth = 32
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // command table
+  input cmd_info_t [QueueDepth-1:0] seq_cmd_table_i,
+  input cmd_ptr_t                   seq_tail_ptr_i,
+
+  // source-valid sectors of a and b
+  input  logic      lookup_a_dispatch_valid_i,
+  input  slot_ref_t lookup_a_dispatch_ref_i,
+  output logic      dispatch_lookup_a_pop_o,
+  input  logic      lookup_b_dispatch_valid_i,
+  input  slot_ref_t lookup_b_dispatch_ref_i,
+  output logic      dispatch_lookup_b_pop_o,
+
+  // restart of both lookup walks
+  output logic     dispatch_lookup_flush_o,
+  output cmd_ptr_t dispatch_lookup_flush_ptr_o,
+
+  // credits returned by the slices and the completion queue
+  input logic [NumLaneSlices-1:0] slice_dispatch_pop_i,
+  input logic                     complete_dispatch_pop_i,
+
+  // sector into slice 0
+  output logic             dispatch_slice_valid_o,
+  output opcode_e          dispatch_slice_opcode_o,
+  output etype_e           dispatch_slice_etype_o,
+  output cond_e            dispatch_slice_cond_o,
+  output logic             dispatch_slice_b_vector_o,
+  output logic      [63:0] dispatch_slice_scalar_o,
+  output slot_ref_t        dispatch_slice_a_ref_o,
+  output slot_ref_t        dispatch_slice_b_ref_o,
+  output cmd_idx_t         dispatch_slice_cmd_o,
+  output logic             dispatch_slice_first_o,
+  output logic             dispatch_slice_last_o,
+
+  output logic dispatch_regs_operand_wait_o
+);
+
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth);
+  localparam int unsigned OpCntW = $clog2(OpQueueDepth + 1);
+  localparam int unsigned CompleteCntW = $clog2(CompleteDepth + 1);
+
+  function automatic cmd_ptr_t next_ptr(cmd_ptr_t ptr);
+    return (ptr == cmd_ptr_t'(2 * QueueDepth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // current command
+  cmd_ptr_t cmd_ptr_q;
+  sector_idx_t sector_q;
+  logic [QueueIdxW-1:0] cmd_idx;
+  logic cmd_run;
+  opcode_e cmd_opcode;
+  logic [SectorCntW-1:0] cmd_num_sectors;
+  logic visible;
+  logic lane_op;
+  logic b_vector;
+  logic last_sector;
+
+  assign cmd_idx = cmd_ptr_q[QueueIdxW-1:0];
+  assign cmd_run = seq_cmd_table_i[cmd_idx].run;
+  assign cmd_opcode = seq_cmd_table_i[cmd_idx].opcode;
+  assign cmd_num_sectors = seq_cmd_table_i[cmd_idx].num_sectors;
+  assign visible = (cmd_ptr_q != seq_tail_ptr_i);
+  assign lane_op = (op_is_int(
+      cmd_opcode
+  ) || (FpEnable && op_is_fp(
+      cmd_opcode
+  ))) && (cmd_num_sectors != '0);
+  assign b_vector = !seq_cmd_table_i[cmd_idx].b_scalar;
+  assign last_sector = ({1'b0, sector_q} == cmd_num_sectors - 1'b1);
+
+  // credits
+  logic [NumLaneSlices-1:0][OpCntW-1:0] slice_count_q;
+  logic [CompleteCntW-1:0] complete_count_q;
+  logic [NumLaneSlices-1:0] slice_room;
+  logic room;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      slice_room[slice] = (slice_count_q[slice] != OpCntW'(OpQueueDepth));
+    end
+  end
+
+  assign room = (&slice_room) && (complete_count_q != CompleteCntW'(CompleteDepth));
+
+  // dispatch decision
+  logic operands_ready;
+  logic dispatch;
+  logic skip;
+  logic cancelled;
+
+  assign operands_ready = lookup_a_dispatch_valid_i && (!b_vector || lookup_b_dispatch_valid_i);
+  assign dispatch = visible && lane_op && cmd_run && operands_ready && room;
+  assign skip = visible && !(lane_op && cmd_run);
+
+  // a cancelled command may have left lookups of its own behind, so both walks restart
+  assign cancelled = visible && lane_op && !cmd_run;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ptr_q <= '0;
+      sector_q  <= '0;
+    end else if (skip || (dispatch && last_sector)) begin
+      cmd_ptr_q <= next_ptr(cmd_ptr_q);
+      sector_q  <= '0;
+    end else if (dispatch) begin
+      sector_q <= sector_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_count_q <= '0;
+      complete_count_q <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+        if (dispatch != slice_dispatch_pop_i[slice]) begin
+          slice_count_q[slice] <= dispatch ? slice_count_q[slice] + 1'b1 :
+              slice_count_q[slice] - 1'b1;
+        end
+      end
+      if (dispatch != complete_dispatch_pop_i) begin
+        complete_count_q <= dispatch ? complete_count_q + 1'b1 : complete_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign dispatch_lookup_a_pop_o = dispatch;
+  assign dispatch_lookup_b_pop_o = dispatch && b_vector;
+  assign dispatch_lookup_flush_o = cancelled;
+  assign dispatch_lookup_flush_ptr_o = next_ptr(cmd_ptr_q);
+
+  // sector register, the input of slice 0
+  logic valid_q;
+  opcode_e opcode_q;
+  etype_e etype_q;
+  cond_e cond_q;
+  logic b_vector_q;
+  logic [63:0] scalar_q;
+  slot_ref_t a_ref_q;
+  slot_ref_t b_ref_q;
+  cmd_idx_t cmd_idx_q;
+  logic first_q;
+  logic last_q;
+  logic operand_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      operand_wait_q <= 1'b0;
+    end else begin
+      valid_q <= dispatch;
+      operand_wait_q <= visible && lane_op && cmd_run && !operands_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch) begin
+      opcode_q <= cmd_opcode;
+      etype_q <= seq_cmd_table_i[cmd_idx].etype;
+      cond_q <= seq_cmd_table_i[cmd_idx].cond;
+      b_vector_q <= b_vector;
+      scalar_q <= seq_cmd_table_i[cmd_idx].scalar;
+      a_ref_q <= lookup_a_dispatch_ref_i;
+      b_ref_q <= lookup_b_dispatch_ref_i;
+      cmd_idx_q <= cmd_idx_t'(cmd_idx);
+      first_q <= (sector_q == '0);
+      last_q <= last_sector;
+    end
+  end
+
+  assign dispatch_slice_valid_o = valid_q;
+  assign dispatch_slice_opcode_o = opcode_q;
+  assign dispatch_slice_etype_o = etype_q;
+  assign dispatch_slice_cond_o = cond_q;
+  assign dispatch_slice_b_vector_o = b_vector_q;
+  assign dispatch_slice_scalar_o = scalar_q;
+  assign dispatch_slice_a_ref_o = a_ref_q;
+  assign dispatch_slice_b_ref_o = b_ref_q;
+  assign dispatch_slice_cmd_o = cmd_idx_q;
+  assign dispatch_slice_first_o = first_q;
+  assign dispatch_slice_last_o = last_q;
+  assign dispatch_regs_operand_wait_o = operand_wait_q;
+
+endmodule
