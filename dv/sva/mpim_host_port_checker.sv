@@ -1,0 +1,258 @@
+module mpim_host_port_checker
+  import mpim_pkg::*;
+#(
+  parameter int unsigned NumPorts = DefNumPorts,
+  parameter int unsigned ReturnSlots = 32,
+  parameter int unsigned WriteBursts = 16
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  /* verilator lint_off UNUSED */
+  // only ids, lengths and wlast are modelled here
+  input host_ax_t host_aw_i,
+  input logic     host_aw_valid_i,
+  input logic     host_aw_ready_o,
+  input host_w_t  host_w_i,
+  input logic     host_w_valid_i,
+  input logic     host_w_ready_o,
+  input host_b_t  host_b_o,
+  input logic     host_b_valid_o,
+  input logic     host_b_ready_i,
+  input host_ax_t host_ar_i,
+  input logic     host_ar_valid_i,
+  /* verilator lint_on UNUSED */
+  input logic     host_ar_ready_o,
+  input host_r_t  host_r_o,
+  input logic     host_r_valid_o,
+  input logic     host_r_ready_i,
+
+  input logic host_seq_desc_valid_o,
+  input logic seq_host_desc_ready_i,
+
+  input logic         [NumPorts-1:0] host_vp_ar_valid_o,
+  input piece_req_t   [NumPorts-1:0] host_vp_ar_o,
+  input logic         [NumPorts-1:0] vp_host_ar_ready_i,
+  input logic         [NumPorts-1:0] vp_host_r_valid_i,
+  input piece_rdata_t [NumPorts-1:0] vp_host_r_i,
+  input logic         [NumPorts-1:0] host_vp_r_ready_o,
+  input logic         [NumPorts-1:0] host_vp_aw_valid_o,
+  input piece_req_t   [NumPorts-1:0] host_vp_aw_o,
+  input logic         [NumPorts-1:0] vp_host_aw_ready_i,
+  input logic         [NumPorts-1:0] host_vp_w_valid_o,
+  input vault_w_t     [NumPorts-1:0] host_vp_w_o,
+  input logic         [NumPorts-1:0] vp_host_w_ready_i,
+  input logic         [NumPorts-1:0] vp_host_b_valid_i,
+  input piece_wrsp_t  [NumPorts-1:0] vp_host_b_i,
+
+  input logic host_regs_held_o
+);
+
+  localparam int unsigned NumPieces = 1 << HostPieceW;
+  localparam int unsigned NumIds = 1 << HostIdW;
+  localparam int unsigned PortW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  // disable iff samples the reset as a synchronous term, the design's own use is asynchronous
+  /* verilator lint_off SYNCASYNCNET */
+
+  // host channel stability
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_b_valid_o && !host_b_ready_i |=> host_b_valid_o && $stable(
+      host_b_o
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_r_valid_o && !host_r_ready_i |=> host_r_valid_o && $stable(
+      host_r_o
+  ));
+
+  // nothing is offered or taken in reset, sampled mid-cycle
+  assert property (@(negedge clk_i)
+      !rst_ni |-> !host_aw_ready_o && !host_w_ready_o && !host_ar_ready_o && !host_b_valid_o &&
+      !host_r_valid_o && !host_seq_desc_valid_o && (host_vp_ar_valid_o == '0) &&
+      (host_vp_aw_valid_o == '0) && (host_vp_w_valid_o == '0) && (host_vp_r_ready_o == '0));
+
+  // an aw is taken only with its first w beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_aw_valid_i && host_aw_ready_o |-> host_w_valid_i && host_w_ready_o);
+
+  // a descriptor is offered only when the sequencer takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_desc_valid_o |-> seq_host_desc_ready_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !host_regs_held_o);
+
+  // piece channel stability
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_ar_valid_o[port] && !vp_host_ar_ready_i[port] |=>
+        host_vp_ar_valid_o[port] && $stable(
+        host_vp_ar_o[port]
+    ));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_aw_valid_o[port] && !vp_host_aw_ready_i[port] |=>
+        host_vp_aw_valid_o[port] && $stable(
+        host_vp_aw_o[port]
+    ));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_w_valid_o[port] && !vp_host_w_ready_i[port] |=>
+        host_vp_w_valid_o[port] && $stable(
+        host_vp_w_o[port]
+    ));
+
+    // pieces go to the port of their sector and never cross it
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_ar_valid_o[port] |->
+        (host_vp_ar_o[port].addr[SectorOffW+:PortW] == PortW'(port)) &&
+        (host_vp_ar_o[port].addr[5:0] == '0) &&
+        ({1'b0, host_vp_ar_o[port].addr[7:5]} + {1'b0, host_vp_ar_o[port].len} < 4'd8));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_aw_valid_o[port] |->
+        (host_vp_aw_o[port].addr[SectorOffW+:PortW] == PortW'(port)) &&
+        (host_vp_aw_o[port].addr[5:0] == '0) &&
+        ({1'b0, host_vp_aw_o[port].addr[7:5]} + {1'b0, host_vp_aw_o[port].len} < 4'd8));
+  end
+
+  // one response per issued piece
+  logic [NumPieces-1:0] read_out_q;
+  logic [NumPieces-1:0][BeatIdxW:0] read_beats_q;
+  logic [NumPieces-1:0][BeatIdxW-1:0] read_len_q;
+  logic [NumPieces-1:0][NumPorts-1:0] write_out_q;
+  int unsigned read_pieces;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_out_q   <= '0;
+      read_beats_q <= '0;
+      write_out_q  <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
+          automatic host_piece_t piece = vp_host_r_i[port].piece;
+          assert (read_out_q[piece])
+          else $error("read data for piece %0d that is not outstanding", piece);
+          assert (vp_host_r_i[port].last == (read_beats_q[piece] == {1'b0, read_len_q[piece]}))
+          else $error("read piece %0d last beat mismatch", piece);
+          read_beats_q[piece] <= read_beats_q[piece] + 1'b1;
+          if (vp_host_r_i[port].last) begin
+            read_out_q[piece] <= 1'b0;
+          end
+        end
+        if (vp_host_b_valid_i[port]) begin
+          assert (write_out_q[vp_host_b_i[port].piece][port])
+          else
+            $error(
+                "write response for piece %0d on port %0d not outstanding",
+                vp_host_b_i[port].piece,
+                port
+            );
+          write_out_q[vp_host_b_i[port].piece][port] <= 1'b0;
+        end
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        if (host_vp_ar_valid_o[port] && vp_host_ar_ready_i[port]) begin
+          assert (!read_out_q[host_vp_ar_o[port].piece])
+          else $error("read piece %0d issued twice", host_vp_ar_o[port].piece);
+          read_out_q[host_vp_ar_o[port].piece]   <= 1'b1;
+          read_beats_q[host_vp_ar_o[port].piece] <= '0;
+          read_len_q[host_vp_ar_o[port].piece]   <= host_vp_ar_o[port].len;
+        end
+        if (host_vp_aw_valid_o[port] && vp_host_aw_ready_i[port]) begin
+          assert (!write_out_q[host_vp_aw_o[port].piece][port])
+          else $error("write piece %0d issued twice on port %0d", host_vp_aw_o[port].piece, port);
+          write_out_q[host_vp_aw_o[port].piece][port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // return buffer never overflows
+  always_comb begin
+    read_pieces = 0;
+    for (int piece = 0; piece < NumPieces; piece++) begin
+      read_pieces += int'(read_out_q[piece]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pieces <= ReturnSlots);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (host_vp_ar_valid_o != '0) |-> (host_vp_ar_o[0].piece < HostPieceW'(ReturnSlots)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (host_vp_aw_valid_o != '0) |-> (host_vp_aw_o[0].piece < HostPieceW'(WriteBursts)));
+
+  // r and b in acceptance order per id
+  int unsigned read_len_id[NumIds][$];
+  int unsigned read_beat_id[NumIds];
+  logic write_done_id[NumIds][$];
+  logic [HostIdW-1:0] write_data_id[$];
+  logic r_open_q;
+  logic [HostIdW-1:0] r_open_id_q;
+
+  // queues of the id order model are updated in place
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < NumIds; id++) begin
+        read_len_id[id].delete();
+        write_done_id[id].delete();
+        read_beat_id[id] = 0;
+      end
+      write_data_id.delete();
+      r_open_q <= 1'b0;
+    end else begin
+      if (host_r_valid_o && host_r_ready_i) begin
+        assert (!r_open_q || (host_r_o.id == r_open_id_q))
+        else $error("r bursts interleaved");
+        assert (read_len_id[host_r_o.id].size() != 0)
+        else $error("r for id %0d without an outstanding read", host_r_o.id);
+        if (read_len_id[host_r_o.id].size() != 0) begin
+          assert (host_r_o.last == (read_beat_id[host_r_o.id] == read_len_id[host_r_o.id][0]))
+          else $error("r for id %0d out of order or rlast misplaced", host_r_o.id);
+          read_beat_id[host_r_o.id] = read_beat_id[host_r_o.id] + 1;
+          if (host_r_o.last) begin
+            void'(read_len_id[host_r_o.id].pop_front());
+            read_beat_id[host_r_o.id] = 0;
+          end
+        end
+        r_open_q <= !host_r_o.last;
+        r_open_id_q <= host_r_o.id;
+      end
+      if (host_b_valid_o && host_b_ready_i) begin
+        assert ((write_done_id[host_b_o.id].size() != 0) && write_done_id[host_b_o.id][0])
+        else $error("b for id %0d before its write data or out of order", host_b_o.id);
+        if (write_done_id[host_b_o.id].size() != 0) begin
+          void'(write_done_id[host_b_o.id].pop_front());
+        end
+      end
+      if (host_ar_valid_i && host_ar_ready_o) begin
+        read_len_id[host_ar_i.id].push_back(int'(host_ar_i.len));
+      end
+      if (host_aw_valid_i && host_aw_ready_o) begin
+        write_done_id[host_aw_i.id].push_back(1'b0);
+        write_data_id.push_back(host_aw_i.id);
+      end
+      if (host_w_valid_i && host_w_ready_o && host_w_i.last && (write_data_id.size() != 0)) begin
+        automatic logic [HostIdW-1:0] id = write_data_id.pop_front();
+        for (int idx = 0; idx < write_done_id[id].size(); idx++) begin
+          if (!write_done_id[id][idx]) begin
+            write_done_id[id][idx] = 1'b1;
+            break;
+          end
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
+
+bind mpim_host_port mpim_host_port_checker #(
+  .NumPorts(NumPorts),
+  .ReturnSlots(ReturnSlots),
+  .WriteBursts(WriteBursts)
+) u_checker (.*);

@@ -1,0 +1,100 @@
+module mpim_host_order
+  import mpim_pkg::*;
+#(
+  parameter int unsigned Entries = 32,
+  localparam int unsigned IdxW = (Entries > 1) ? $clog2(Entries) : 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // allocation, lowest free entry first
+  output logic               free_valid_o,
+  output logic [   IdxW-1:0] free_idx_o,
+  input  logic               alloc_i,
+  input  logic [HostIdW-1:0] alloc_id_i,
+
+  // release of a finished entry
+  input logic            release_i,
+  input logic [IdxW-1:0] release_idx_i,
+
+  // entry state
+  output logic [Entries-1:0]              head_o,
+  output logic [Entries-1:0][HostIdW-1:0] id_o
+);
+
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] tail_q;
+  logic [Entries-1:0] wait_q;
+  logic [Entries-1:0][HostIdW-1:0] id_q;
+  logic [Entries-1:0][IdxW-1:0] prev_q;
+  logic [Entries-1:0] tail_match;
+  logic link_valid;
+  logic [IdxW-1:0] link_idx;
+
+  assign head_o = valid_q & ~wait_q;
+  assign id_o   = id_q;
+
+  // lowest free entry
+  always_comb begin
+    free_valid_o = 1'b0;
+    free_idx_o   = '0;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (!valid_q[entry]) begin
+        free_valid_o = 1'b1;
+        free_idx_o   = IdxW'(entry);
+      end
+    end
+  end
+
+  // youngest entry of the same id, skipped when it leaves in this cycle
+  always_comb begin
+    link_valid = 1'b0;
+    link_idx   = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      tail_match[entry] = valid_q[entry] && tail_q[entry] && (id_q[entry] == alloc_id_i) &&
+          !(release_i && (release_idx_i == IdxW'(entry)));
+      if (tail_match[entry]) begin
+        link_valid = 1'b1;
+        link_idx   = IdxW'(entry);
+      end
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      tail_q  <= '0;
+      wait_q  <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (alloc_i && (free_idx_o == IdxW'(entry))) begin
+          valid_q[entry] <= 1'b1;
+          tail_q[entry]  <= 1'b1;
+          wait_q[entry]  <= link_valid;
+        end else begin
+          if (release_i && (release_idx_i == IdxW'(entry))) begin
+            valid_q[entry] <= 1'b0;
+          end
+          if (alloc_i && tail_match[entry]) begin
+            tail_q[entry] <= 1'b0;
+          end
+          if (release_i && wait_q[entry] && (prev_q[entry] == release_idx_i)) begin
+            wait_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // id and predecessor
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (alloc_i && (free_idx_o == IdxW'(entry))) begin
+        id_q[entry]   <= alloc_id_i;
+        prev_q[entry] <= link_idx;
+      end
+    end
+  end
+
+endmodule
