@@ -1,0 +1,110 @@
+module mpim_opbuf_slot_table_checker
+  import mpim_pkg::*;
+#(
+  parameter int unsigned NumPorts = DefNumPorts,
+  parameter int unsigned QueueDepth = DefQueueDepth,
+  parameter int unsigned SlotsPerBank = DefSlotsPerBank,
+  localparam int unsigned NumSubBanks = 4,
+  localparam int unsigned BankSlotW = $clog2(SlotsPerBank),
+  localparam int unsigned FreeCountW = $clog2(SlotsPerBank + 1),
+  localparam int unsigned NumRounds = MaxSectors / NumPorts,
+  localparam int unsigned BankRoundW = $clog2(NumRounds),
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth),
+  localparam int unsigned MapDepth = QueueDepth * NumRounds,
+  localparam int unsigned MapIdxW = QueueIdxW + BankRoundW,
+  localparam int unsigned KeyW = $bits(operand_e) + MapIdxW,
+  localparam int unsigned NumMapOperands = 3,
+  localparam int unsigned UseCountW = 3,
+  localparam int unsigned ReleaseCountW = $clog2(NumSubBanks + 1)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                                  alloc_fire,
+  input logic                                  alloc_key_valid,
+  input logic [  BankSlotW-1:0]                alloc_slot_o,
+  input logic                                  fill_valid_i,
+  input logic [  BankSlotW-1:0]                fill_slot_i,
+  input logic [NumSubBanks-1:0]                access_valid_i,
+  input logic [NumSubBanks-1:0]                access_write_i,
+  input logic [NumSubBanks-1:0]                access_release_i,
+  input logic [NumSubBanks-1:0][BankSlotW-1:0] access_slot_i,
+  input logic                                  result_ready_valid_q,
+  input logic [  BankSlotW-1:0]                result_ready_slot_q,
+
+  input slot_state_e [SlotsPerBank-1:0]                    state_q,
+  input logic        [SlotsPerBank-1:0][    UseCountW-1:0] use_q,
+  input logic        [SlotsPerBank-1:0][ReleaseCountW-1:0] slot_release_count,
+  input logic        [SlotsPerBank-1:0][         KeyW-1:0] key_q,
+  input logic        [SlotsPerBank-1:0]                    free_q,
+  input logic        [  FreeCountW-1:0]                    free_count_q,
+
+  input logic [NumMapOperands-1:0][MapDepth-1:0] map_valid_q,
+  input logic [BankSlotW-1:0] map_slot_q[NumMapOperands][MapDepth]
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // allocation and fills
+  assert property (alloc_fire |-> (state_q[alloc_slot_o] == SlotFree) && free_q[alloc_slot_o])
+  else $error("allocated a slot that is not free");
+
+  assert property (alloc_fire |-> alloc_key_valid)
+  else $error("allocation key out of range");
+
+  assert property (fill_valid_i |-> (state_q[fill_slot_i] == SlotFilling))
+  else $error("fill of a slot that is not filling");
+
+  assert property (result_ready_valid_q |-> (state_q[result_ready_slot_q] == SlotSourceValid))
+  else $error("result ready for a slot that is not source-valid");
+
+  // accesses
+  for (genvar sub = 0; sub < NumSubBanks; sub++) begin : g_sub
+    assert property (access_valid_i[sub] && !access_write_i[sub]
+                     |-> (state_q[access_slot_i[sub]] != SlotFree))
+    else $error("read of a free slot");
+
+    assert property (access_valid_i[sub] && access_write_i[sub]
+                     |-> (state_q[access_slot_i[sub]] == SlotSourceValid) && !access_release_i[sub])
+    else $error("result write to a slot that is not source-valid");
+
+    // freeing a filling slot would let its remaining beats land in the next owner
+    assert property (access_valid_i[sub] && access_release_i[sub]
+                     |-> (state_q[access_slot_i[sub]] != SlotFilling))
+    else $error("release of a filling slot");
+  end
+
+  // use counts and the free list
+  for (genvar slot = 0; slot < SlotsPerBank; slot++) begin : g_slot
+    assert property (UseCountW'(slot_release_count[slot]) <= use_q[slot])
+    else $error("use count underflow on slot %0d", slot);
+
+    assert property (free_q[slot] |-> (state_q[slot] == SlotFree))
+    else $error("slot %0d on the free list but not free", slot);
+
+    assert property ((state_q[slot] != SlotFree) |-> (use_q[slot] != '0))
+    else $error("slot %0d held without a use", slot);
+  end
+
+  assert property (free_count_q == FreeCountW'($countones(free_q)))
+  else $error("free count does not match the free list");
+
+  // every valid map entry names a slot that carries its key, so entries are unique
+  for (genvar operand = 0; operand < NumMapOperands; operand++) begin : g_operand
+    for (genvar index = 0; index < MapDepth; index++) begin : g_index
+      assert property (map_valid_q[operand][index]
+                       |-> (key_q[map_slot_q[operand][index]] == {operand_e'(operand), MapIdxW'(index)}))
+      else $error("map entry %0d of operand %0d does not match its slot", index, operand);
+    end
+  end
+
+endmodule
+
+bind mpim_opbuf_slot_table mpim_opbuf_slot_table_checker #(
+  .NumPorts(NumPorts),
+  .QueueDepth(QueueDepth),
+  .SlotsPerBank(SlotsPerBank)
+) u_checker (.*);
