@@ -25,6 +25,9 @@ elab-%:
 test:
 	bash dv/run_tests.sh
 
+include dv/unit/sequencer/sequencer.mk
+include dv/unit/opbuf/opbuf.mk
+
 mutants:
 	bash dv/mutants/run_mutants.sh
 

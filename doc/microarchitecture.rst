@@ -3,8 +3,8 @@ Microarchitecture
 
 This document describes the units inside ``mpim_top`` and the contracts
 between them. What is seen at the block's ports and registers is specified
-in ``interface.rst``. Shared types, encodings and the fixed latencies named
-below are defined in ``rtl/mpim_pkg.sv``.
+in ``interface.rst``. Shared types, encodings and the lookup latency are
+defined in ``rtl/mpim_pkg.sv``.
 
 Unit boundaries
 ---------------
@@ -130,7 +130,7 @@ requester releases the slot.
 
 Reads and writes. A read request names ``(bank, slot, beat)``. It is granted
 when ``ready`` is high, and its data comes back with ``rd_valid`` exactly
-``BufReadLatency`` cycles later, so a requester's answers come back in
+three cycles later, so a requester's answers come back in
 request order. A read with ``release_use`` set ends that requester's use of
 the slot. A slot whose use count reaches zero is freed and its map entry
 cleared. Lane result writes are granted likewise, and

@@ -2,12 +2,27 @@ rtl/mpim_pkg.sv
 rtl/mpim_fifo.sv
 rtl/mpim_rr_arb.sv
 rtl/mpim_ram_1rw.sv
+rtl/mpim_host_order.sv
+rtl/mpim_host_rbuf.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv
+rtl/mpim_seq_accept.sv
+rtl/mpim_seq_record.sv
 rtl/mpim_sequencer.sv
+rtl/mpim_fetch_min_tree.sv
+rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
+rtl/mpim_opbuf_slot_table.sv
+rtl/mpim_opbuf_bank.sv
+rtl/mpim_opbuf_access_xbar.sv
+rtl/mpim_opbuf_lookup_xbar.sv
 rtl/mpim_opbuf.sv
+rtl/mpim_lanes_alu.sv
+rtl/mpim_lanes_lookup.sv
+rtl/mpim_lanes_dispatch.sv
+rtl/mpim_lanes_slice.sv
 rtl/mpim_lanes.sv
+rtl/mpim_wb_walker.sv
 rtl/mpim_writeback.sv
 rtl/mpim_regs.sv
 rtl/mpim_top.sv

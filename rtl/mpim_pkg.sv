@@ -21,7 +21,6 @@ package mpim_pkg;
   localparam int unsigned HostDataW = 512;
   localparam int unsigned HostStrbW = HostDataW / 8;
   localparam int unsigned HostIdW = 8;
-  localparam int unsigned HostBeatsPerSector = SectorBytes / (HostDataW / 8);
 
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
@@ -72,7 +71,6 @@ package mpim_pkg;
   localparam int unsigned HostPieceW = 6;
   localparam int unsigned RecordTagW = 5;
   localparam int unsigned NumLaneSlices = BeatsPerSector;
-  localparam int unsigned BufReadLatency = 3;
   localparam int unsigned LookupLatency = 2;
 
   typedef logic [PortIdxW-1:0] port_idx_t;
@@ -415,11 +413,6 @@ package mpim_pkg;
 
   function automatic logic type_is_signed(etype_e t);
     return t inside {TypeI32, TypeI64};
-  endfunction
-
-  // vault port of a sector, from address bits [12:8]
-  function automatic logic [4:0] sector_port(sector_addr_t sector);
-    return sector[4:0];
   endfunction
 
 endpackage

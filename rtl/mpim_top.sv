@@ -160,7 +160,10 @@ module mpim_top
   cmd_ptr_t seq_head_ptr;
   cmd_ptr_t seq_tail_ptr;
   cmd_ptr_t seq_release_ptr;
+  // read by the hazard filter and forwarding, which are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [QueueDepth-1:0] seq_data_complete;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [QueueDepth-1:0] fetch_seq_src_done;
   read_err_t [QueueDepth-1:0] fetch_seq_read_err;
   logic [QueueDepth-1:0] wb_seq_write_done;
