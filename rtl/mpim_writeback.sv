@@ -1,17 +1,19 @@
 module mpim_writeback
   import mpim_pkg::*;
 #(
-  parameter int unsigned NumPorts = DefNumPorts,
+  parameter int unsigned NumPorts   = DefNumPorts,
   parameter int unsigned QueueDepth = DefQueueDepth
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // command table and release frontier
   input  cmd_info_t  [QueueDepth-1:0] seq_cmd_table_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // upper pointer bits stay zero below the largest depth
   input  cmd_ptr_t                    seq_head_ptr_i,
   input  cmd_ptr_t                    seq_tail_ptr_i,
   input  cmd_ptr_t                    seq_release_ptr_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic       [QueueDepth-1:0] wb_seq_write_done_o,
   output write_err_t [QueueDepth-1:0] wb_seq_write_err_o,
 
@@ -40,5 +42,156 @@ module mpim_writeback
   // activity for the counters
   output logic wb_regs_stall_o
 );
+
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth);
+  localparam int unsigned QueuePtrW = QueueIdxW + 1;
+  localparam int unsigned WriteErrKeyW = SectorIdxW + 1;
+
+  typedef logic [QueuePtrW-1:0] ptr_t;
+  typedef logic [QueueIdxW-1:0] entry_t;
+  typedef logic [WriteErrKeyW-1:0] err_key_t;
+
+  // the queue wraps at twice its depth
+  ptr_t head_ptr;
+  ptr_t tail_ptr;
+  ptr_t release_ptr;
+  ptr_t queue_fill;
+
+  assign head_ptr = seq_head_ptr_i[QueuePtrW-1:0];
+  assign tail_ptr = seq_tail_ptr_i[QueuePtrW-1:0];
+  assign release_ptr = seq_release_ptr_i[QueuePtrW-1:0];
+  assign queue_fill = tail_ptr - head_ptr;
+
+  // entry ages and visibility
+  entry_t [QueueDepth-1:0] entry_age;
+  logic   [QueueDepth-1:0] entry_visible;
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_age
+    assign entry_age[entry] = entry_t'(entry) - head_ptr[QueueIdxW-1:0];
+    assign entry_visible[entry] = ({1'b0, entry_age[entry]} < queue_fill);
+  end
+
+  // walkers
+  logic [NumPorts-1:0][QueueDepth-1:0] walker_done;
+  err_key_t [NumPorts-1:0][QueueDepth-1:0] walker_err_key;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  ptr_t [NumPorts-1:0] walker_aw_ptr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumPorts-1:0] walker_stall;
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    mpim_wb_walker #(
+      .NumPorts  (NumPorts),
+      .QueueDepth(QueueDepth),
+      .Port      (port)
+    ) u_walker (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .seq_cmd_table_i            (seq_cmd_table_i),
+      .seq_head_ptr_i             (head_ptr),
+      .seq_tail_ptr_i             (tail_ptr),
+      .seq_release_ptr_i          (release_ptr),
+      .wb_entry_age_i             (entry_age),
+      .walker_done_o              (walker_done[port]),
+      .walker_err_key_o           (walker_err_key[port]),
+      .walker_aw_ptr_o            (walker_aw_ptr[port]),
+      .wb_opbuf_lookup_valid_o    (wb_opbuf_lookup_valid_o[port]),
+      .wb_opbuf_lookup_o          (wb_opbuf_lookup_o[port]),
+      .opbuf_wb_lookup_ready_i    (opbuf_wb_lookup_ready_i[port]),
+      .opbuf_wb_lookup_rsp_valid_i(opbuf_wb_lookup_rsp_valid_i[port]),
+      .opbuf_wb_lookup_rsp_i      (opbuf_wb_lookup_rsp_i[port]),
+      .wb_opbuf_rd_valid_o        (wb_opbuf_rd_valid_o[port]),
+      .wb_opbuf_rd_o              (wb_opbuf_rd_o[port]),
+      .opbuf_wb_rd_ready_i        (opbuf_wb_rd_ready_i[port]),
+      .opbuf_wb_rd_valid_i        (opbuf_wb_rd_valid_i[port]),
+      .opbuf_wb_rd_data_i         (opbuf_wb_rd_data_i[port]),
+      .wb_vp_aw_valid_o           (wb_vp_aw_valid_o[port]),
+      .wb_vp_aw_o                 (wb_vp_aw_o[port]),
+      .vp_wb_aw_ready_i           (vp_wb_aw_ready_i[port]),
+      .wb_vp_w_valid_o            (wb_vp_w_valid_o[port]),
+      .wb_vp_w_o                  (wb_vp_w_o[port]),
+      .vp_wb_w_ready_i            (vp_wb_w_ready_i[port]),
+      .vp_wb_b_valid_i            (vp_wb_b_valid_i[port]),
+      .vp_wb_b_err_i              (vp_wb_b_err_i[port]),
+      .walker_stall_o             (walker_stall[port])
+    );
+  end
+
+  // per-entry reduction over ports, done as a minimum so that it matches
+  // the error tree in latency and never runs ahead of a write error
+  localparam int unsigned TreeLatency = (NumPorts <= 4) ? 1 : (NumPorts <= 16) ? 2 : 3;
+  localparam int unsigned ProgressLatency = TreeLatency + 1;
+
+  logic [QueueDepth-1:0] entry_done;
+  err_key_t [QueueDepth-1:0] entry_err_key;
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
+    logic [NumPorts-1:0] port_done;
+    err_key_t [NumPorts-1:0] port_err_key;
+
+    for (genvar port = 0; port < NumPorts; port++) begin : g_port
+      assign port_done[port] = walker_done[port][entry];
+      assign port_err_key[port] = walker_err_key[port][entry];
+    end
+
+    mpim_min_tree #(
+      .NumIn(NumPorts),
+      .KeyW (1)
+    ) u_done_tree (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .key_i (port_done),
+      .key_o (entry_done[entry])
+    );
+
+    mpim_min_tree #(
+      .NumIn(NumPorts),
+      .KeyW (WriteErrKeyW)
+    ) u_err_tree (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .key_i (port_err_key),
+      .key_o (entry_err_key[entry])
+    );
+  end
+
+  // an entry counts only once it was visible for the whole reduction, so a
+  // reused entry never shows the result of its previous command
+  logic [ProgressLatency-1:0][QueueDepth-1:0] visible_history_q;
+  logic [QueueDepth-1:0] visible_settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visible_history_q <= '0;
+    end else begin
+      visible_history_q[0] <= entry_visible;
+      for (int stage = 1; stage < ProgressLatency; stage++) begin
+        visible_history_q[stage] <= visible_history_q[stage-1] & entry_visible;
+      end
+    end
+  end
+
+  assign visible_settled = visible_history_q[ProgressLatency-1];
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_out
+    assign wb_seq_write_done_o[entry] = visible_settled[entry] && entry_done[entry];
+    assign wb_seq_write_err_o[entry] = '{
+            err: visible_settled[entry] && !entry_err_key[entry][WriteErrKeyW-1],
+            sector: entry_err_key[entry][SectorIdxW-1:0]
+        };
+  end
+
+  // stalls
+  logic stall_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= 1'b0;
+    end else begin
+      stall_q <= |walker_stall;
+    end
+  end
+
+  assign wb_regs_stall_o = stall_q;
 
 endmodule
