@@ -15,12 +15,19 @@ lint-%:
 	$(VERILATOR) --lint-only -Wall -f rtl/mpim_$*.f $(RAM_MODEL) --top-module mpim_$*
 	$(SLANG) -q -f rtl/mpim_$*.f $(RAM_MODEL) --top mpim_$*
 
+# every module at full size, then the flattened block at four ports for loops across units
+ELAB_SMALL := -GNumPorts=4 -GQueueDepth=4
+
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' syn/elab.ys > $(BUILD_DIR)/elab/$*.ys
+	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' -e 's|$$(PARAMS)||' \
+	  syn/elab.ys > $(BUILD_DIR)/elab/$*.ys
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -s $(BUILD_DIR)/elab/$*.ys
+	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' -e 's|$$(PARAMS)|$(ELAB_SMALL)|' \
+	  syn/loops.ys > $(BUILD_DIR)/elab/$*_loops.ys
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*_loops.log -s $(BUILD_DIR)/elab/$*_loops.ys
 
 test:
 	bash dv/run_tests.sh

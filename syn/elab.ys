@@ -1,4 +1,4 @@
-read_slang -f $(FILELIST) dv/models/fakeram7_64x256.sv --top $(TOP)
+read_slang --keep-hierarchy -f $(FILELIST) dv/models/fakeram7_64x256.sv --top $(TOP) $(PARAMS)
 hierarchy -check -top $(TOP)
 proc
 opt_clean

@@ -1,0 +1,8 @@
+read_slang -f $(FILELIST) dv/models/fakeram7_64x256.sv --top $(TOP) $(PARAMS)
+hierarchy -check -top $(TOP)
+proc
+opt_clean
+check -assert
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+scc -select
+select -assert-none %
