@@ -20,7 +20,8 @@ build() {
     dv/tb/mpim_tb_pkg.sv dv/tb/mpim_tb_vault.sv dv/tb/mpim_tb_host.sv \
     dv/tb/mpim_tb_apb.sv dv/tb/mpim_tb.sv \
     $(ls dv/model/*.c | grep -v selftest) \
-    -Idv/tb -Idv/model -CFLAGS "-O2 -I$PWD/dv/model" -LDFLAGS -lm \
+    -Idv/tb -Idv/model -CFLAGS "-O0 -I$PWD/dv/model" -LDFLAGS -lm \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$jobs" \
     >"$build_dir/logs/build_$name.log" 2>&1
 }

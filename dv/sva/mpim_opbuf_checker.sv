@@ -34,6 +34,9 @@ module mpim_opbuf_checker
   input logic         [NumPorts-1:0] opbuf_wb_rd_valid_o
 );
 
+  // read data returns this many cycles after the grant
+  localparam int unsigned BufReadLatency = 3;
+
   default clocking @(posedge clk_i);
   endclocking
 

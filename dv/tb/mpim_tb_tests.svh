@@ -239,6 +239,28 @@ task automatic test_host_rw();
   end
 endtask
 
+// reads and writes that never overlap one another, so no ordering rule applies:
+// reads stay in a preloaded window and every write gets a 1 KiB slot of its own
+task automatic test_host_disjoint();
+  logic [39:0] next_write = HostBase + 40'h10_0000;
+  setup();
+  preload_random(HostBase, 32768);
+  repeat (600) begin
+    if ($urandom % 2) begin
+      int unsigned beats = 1 + $urandom % 16;
+      host_write_beats(next_write, beats, 8'($urandom % 4), 3'd6, 2'b01, $urandom % 4 != 0);
+      next_write += 40'd1024;
+    end else begin
+      logic [39:0] addr = HostBase + 40'(($urandom % 512) * 64);
+      int unsigned beats = 1 + $urandom % 16;
+      int unsigned room = (4096 - int'(addr[11:0])) / 64;
+      if (beats > room) beats = room;
+      void'(host.read(addr, beats, 8'($urandom % 4)));
+    end
+    if ($urandom % 4 == 0) repeat ($urandom % 8) @(posedge clk_i);
+  end
+endtask
+
 task automatic test_host_illegal();
   setup();
   preload_random(HostBase, 16384);
@@ -450,8 +472,15 @@ task automatic test_cancel();
   repeat (6) random_integer_operation(8);
   clear_fault();
   repeat (4) random_integer_operation(8);
+endtask
 
-  // fault taken by a read error, with younger commands behind it
+// fault taken by a read error, with younger commands behind it
+task automatic test_cancel_read_error();
+  logic [39:0] a;
+  setup();
+  wait_host_idle();
+  apb.write(RegControl, 32'h1);
+  repeat (4) random_integer_operation(8);
   a = alloc(4096);
   preload_random(a, 4096);
   inject_error(a[39:8] + 3, 1'b0);
@@ -719,6 +748,7 @@ bit test_found;
   end
 
 `MPIM_TB_TEST(host_rw)
+`MPIM_TB_TEST(host_disjoint)
 `MPIM_TB_TEST(host_illegal)
 `MPIM_TB_TEST(copy)
 `MPIM_TB_TEST(fill)
@@ -730,6 +760,7 @@ bit test_found;
 `MPIM_TB_TEST(region_fault)
 `MPIM_TB_TEST(ctx_disabled)
 `MPIM_TB_TEST(cancel)
+`MPIM_TB_TEST(cancel_read_error)
 `MPIM_TB_TEST(vault_errors)
 `MPIM_TB_TEST(queue_full)
 `MPIM_TB_TEST(ring_full)
