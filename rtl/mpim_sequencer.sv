@@ -274,11 +274,11 @@ module mpim_sequencer
           // record can name the lowest failing sector over every port
           if (read_err_apply && (read_err_index_q == idx_t'(entry))) begin
             status_q[entry] <= StatusReadError;
-          end else if (status_q[entry] == StatusReadError && run_q[entry]
-                       && fetch_seq_src_done_i[entry]) begin
-            run_q[entry] <= 1'b0;
           end else if (read_err_apply && read_err_younger_q[entry] && visible_q[entry]) begin
             status_q[entry] <= StatusCancelled;
+            run_q[entry] <= 1'b0;
+          end
+          if (status_q[entry] == StatusReadError && run_q[entry] && fetch_seq_src_done_i[entry]) begin
             run_q[entry] <= 1'b0;
           end
           if (lanes_seq_flags_valid_i && (idx_t'(lanes_seq_flags_cmd_i) == idx_t'(entry))) begin
