@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test mutants model clean
+.PHONY: all lint elab test test-top mutants model clean
 
 all: lint elab test
 
@@ -30,10 +30,14 @@ elab-%:
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*_loops.log -s $(BUILD_DIR)/elab/$*_loops.ys
 
 test:
+	bash dv/run_all.sh
+
+test-top:
 	bash dv/run_tests.sh
 
 include dv/unit/sequencer/sequencer.mk
 include dv/unit/opbuf/opbuf.mk
+include dv/unit/fma/fma.mk
 
 mutants:
 	bash dv/mutants/run_mutants.sh
@@ -51,3 +55,14 @@ model-%:
 	cc -O2 -mcx16 -o $(BUILD_DIR)/murphi/$* $(BUILD_DIR)/murphi/$*.c -lpthread
 	timeout 300 $(BUILD_DIR)/murphi/$* > $(BUILD_DIR)/murphi/$*.out; status=$$?; tail -4 $(BUILD_DIR)/murphi/$*.out; \
 	  grep -q "No error found" $(BUILD_DIR)/murphi/$*.out && [ $$status -eq 0 ]
+
+MODEL_SOURCES := dv/model/mpim_model.c dv/model/mpim_model_image.c dv/model/mpim_model_lanes.c
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+
+.PHONY: test-model
+
+test-model:
+	@mkdir -p $(BUILD_DIR)/model
+	cc -O2 -Wall -Wextra -std=c99 -I$(VERILATOR_ROOT_DIR)/include/vltstd $(MODEL_SOURCES) \
+	  dv/model/mpim_model_selftest.c -lm -o $(BUILD_DIR)/model/mpim_model_selftest
+	$(BUILD_DIR)/model/mpim_model_selftest

@@ -60,7 +60,7 @@ while read -r line; do
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    if grep -qE "^$2 $3( |$)" "$known" 2>/dev/null; then
+    if grep -qE "^$2 $3 ${5%:}( |$)" "$known" 2>/dev/null; then
       line="$line [known issue]"
     else
       blocking=$((blocking + 1))

@@ -1,49 +1,65 @@
 #!/usr/bin/env bash
-# Apply each enabled mutant of mutants.tsv to a copy of the tree and run its test.
-# These are deliberate test bugs; the product is never changed.
+# Apply each mutant of mutants.tsv whose unit is listed in enabled_units.txt to a
+# copy of the tree and run its test there. These are deliberate test bugs; the
+# product is never changed. A mutant is killed when its test fails.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 enabled="$root/dv/mutants/enabled_units.txt"
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
-killed=0
-survived=0
-failed_build=0
+jobs=${JOBS:-$(nproc)}
 
-while IFS=$'\t' read -r id unit file line class old new test; do
-  [ "$id" = "id" ] && continue
-  grep -qx "$unit" "$enabled" || continue
-  rm -rf "$work/tree"
-  mkdir -p "$work/tree"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$work/tree")
-  current=$(sed -n "${line}p" "$work/tree/$file" | sed 's/^[[:space:]]*//')
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local tree="$work/$id"
+  mkdir -p "$tree"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$tree")
+  local current
+  current=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "$id: line $file:$line no longer holds the drawn text"
-    failed_build=$((failed_build + 1))
-    continue
+    echo "GONE $id: $file:$line no longer holds the drawn text"
+    return
   fi
-  python3 - "$work/tree/$file" "$line" "$old" "$new" <<'PY'
+  python3 - "$tree/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
 lines[line - 1] = lines[line - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
 PY
-  (cd "$work/tree" && BUILD_DIR="$work/build" bash dv/run_tests.sh --only "$test" > "$work/out.txt" 2>&1)
-  status=$?
-  if grep -q "^BUILD FAILED" "$work/out.txt"; then
-    echo "$id: does not build"
-    failed_build=$((failed_build + 1))
+  local status
+  case "$test" in
+    top:*)
+      set -- ${test#top:}
+      echo "$1 ${3:-1} $2" > "$tree/list.txt"
+      (cd "$tree" && BUILD_DIR="$tree/build" JOBS=2 bash dv/run_tests.sh list.txt > "$tree/out.txt" 2>&1)
+      status=$?
+      grep -q "^build .* failed" "$tree/out.txt" && status=255
+      ;;
+    *)
+      (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" $test > "$tree/out.txt" 2>&1)
+      status=$?
+      grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2>/dev/null && status=255
+      ;;
+  esac
+  if [ $status -eq 255 ]; then
+    echo "NOBUILD $id: does not build"
   elif [ $status -ne 0 ]; then
-    echo "$id: killed by $test"
-    killed=$((killed + 1))
+    echo "KILLED $id by $test"
   else
-    echo "$id: SURVIVED $test ($file:$line)"
-    survived=$((survived + 1))
+    echo "SURVIVED $id: $test ($file:$line)"
   fi
-done < "$table"
+  rm -rf "$tree"
+}
+export -f run_one
+export root work
 
-echo "mutants: $killed killed, $survived survived, $failed_build not built"
-echo "$killed passed, $((survived + failed_build)) failed"
-[ $survived -eq 0 ] && [ $failed_build -eq 0 ]
+results=$(awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
+  grep -qx "$unit" "$enabled" && printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+echo "$results" | sort
+killed=$(grep -c '^KILLED' <<<"$results")
+others=$(grep -cE '^(SURVIVED|NOBUILD|GONE)' <<<"$results")
+echo "$killed passed, $others failed"
+[ "$others" -eq 0 ]

@@ -188,14 +188,25 @@ task automatic clear_fault();
 endtask
 
 // host traffic
+// with +HOST_DISJOINT, writes go to slots of their own outside the read window,
+// so that host accesses never meet one another
+bit host_disjoint_mode = $test$plusargs("HOST_DISJOINT");
+logic [39:0] host_disjoint_next = HostBase + 40'h10_0000;
+
 function automatic void random_host_access(logic [39:0] base, int unsigned span,
                                            int unsigned max_beats = 16);
   logic [39:0] addr = base + 40'(($urandom % (span / 64)) * 64);
   int unsigned beats = 1 + $urandom % max_beats;
   int unsigned room = (4096 - int'(addr[11:0])) / 64;
   logic [7:0] id = $urandom % 2 ? 8'($urandom % 4) : 8'($urandom);
+  bit write = $urandom % 2;
+  if (host_disjoint_mode && write) begin
+    addr = host_disjoint_next;
+    host_disjoint_next += 40'd1024;
+    room = 16;
+  end
   if (beats > room) beats = room;
-  if ($urandom % 2) begin
+  if (write) begin
     logic [511:0] data[$];
     logic [ 63:0] strb[$];
     for (int unsigned beat = 0; beat < beats; beat++) begin

@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# make test: the model's self-check, the unit testbenches, then the top-level list
+set -u
+cd "$(dirname "$0")/.."
+log_dir=${BUILD_DIR:-build}/logs
+mkdir -p "$log_dir"
+passed=0
+failed=0
+blocking=0
+
+for target in test-model test-sequencer test-opbuf test-fma; do
+  if make --no-print-directory "$target" > "$log_dir/$target.log" 2>&1; then
+    echo "PASS $target"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $target ($log_dir/$target.log)"
+    failed=$((failed + 1))
+    blocking=$((blocking + 1))
+  fi
+done
+
+top=$(bash dv/run_tests.sh)
+top_status=$?
+grep -vE '^[0-9]+ passed, [0-9]+ failed$' <<<"$top"
+counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' <<<"$top" | tail -1)
+if [ -z "$counts" ]; then
+  echo "FAIL top-level run printed no summary"
+  failed=$((failed + 1))
+  blocking=$((blocking + 1))
+else
+  passed=$((passed + ${counts%% *}))
+  rest=${counts#*, }
+  failed=$((failed + ${rest%% *}))
+  [ $top_status -ne 0 ] && blocking=$((blocking + 1))
+fi
+
+echo "$passed passed, $failed failed"
+[ $blocking -eq 0 ]
