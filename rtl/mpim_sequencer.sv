@@ -187,7 +187,10 @@ module mpim_sequencer
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
-      read_err_rise[entry] = visible_q[entry] && run_q[entry] && fetch_seq_read_err_i[entry].err;
+      // an entry already marked keeps running until its reads are back, and must not set
+      // cancel mode again after a halt clear
+      read_err_rise[entry] = visible_q[entry] && run_q[entry] && fetch_seq_read_err_i[entry].err
+                          && (status_q[entry] != StatusReadError);
     end
   end
 
