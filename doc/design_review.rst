@@ -55,7 +55,7 @@ First review
      - A long ADD, an UNSUPPORTED FADD, then a COPY. The frontier skipped the FADD, so the COPY wrote although its record says CANCELLED.
      - high
      - Every command accepted after a faulting command is cancelled at once and never writes, and the frontier stops at any running command whose reads are not all good (amended by R2).
-     - not yet run
+     - Top-level tests ``cancel`` (INVALID) and ``fp_ops`` on the integer-and-move build (UNSUPPORTED) pass, checking the image. REGION_FAULT between a long command and a younger writer is not yet run.
    * - DR8
      - The same arrival order gave a CANCELLED record or a completed FILL depending on vault latency.
      - high
@@ -70,22 +70,22 @@ First review
      - Records in the ring port's in-order write stream waited a whole write round trip each, and the lanes fell to about 40%.
      - high
      - Records have their own queue in each vault port, and a queue entry is freed when its record is issued.
-     - not yet run
+     - Top-level test ``copy_ring`` passes with the ring on a data port. The copy target is not yet measured.
    * - DR11
      - With A, B and the destination 8 KiB aligned, fill beats found their sub-bank busy and stalled RREADY.
      - medium
      - Fills first in each bank's arbiter and an R skid buffer per port.
-     - not yet run
+     - Top-level test ``aligned_8k`` passes. The lane target with aligned operands and the host latency under that load are not yet measured.
    * - DR12
      - Counting lane activity from the first vault beat leaves under 90% even for ideal hardware, and 32 engine tags overcommit each port's data bus at start-up.
      - medium
      - The window runs from the first operand beat into the lanes to the last result beat out, and the engine holds at most 15 read tags per port (amended by R6).
-     - not yet run
+     - Engine tag limit checked by the vault port checker and the testbench's vault model in every top-level test. The lane target is not yet measured.
    * - DR13
      - One grant in eight gives 64-B host writes only 3.4% of W beats against 8-beat engine bursts.
      - medium
      - A beat-based deficit counter per port and reserved host read tags (amended by R6).
-     - not yet run
+     - Deficit counter in the vault port RTL. The host-share target is not yet measured at the top level.
 
 Second review
 -------------
@@ -108,7 +108,7 @@ Second review
      - After a fault and HALT_CLEAR, a new command K could link to a cancelled command's slot, be released early from a host hold, and wait for ring room because the frontier sat on the faulted entry.
      - high
      - Faulted and cancelled commands never run, are never linked to, and release no host hold of a command accepted after the clear. The frontier skips commands that do not run, so only records wait for the ring.
-     - not yet run
+     - Frontier part fixed in the sequencer and checked by its testbench, and ``vault_errors`` (commands after HALT_CLEAR run) passes. The link and hold parts are not built yet.
    * - R3
      - C1 copies X to D, a host write H to D is held, C2 copies D to E and links to C1's result, so E misses H's data.
      - high
@@ -123,9 +123,9 @@ Second review
      - Host reads of one ID behind a held read fill the vault port's R skid buffer, RREADY falls, and the engine data that the held read waits for is stuck behind it.
      - high
      - The host port reserves return-buffer space for every piece when it accepts a read, so a vault port's host data is always taken.
-     - not yet run
+     - Return space reserved at accept in the host port RTL. The test needs held reads and is not built yet.
    * - R6
      - Twenty engine tags leave the host 9.4% of a port's beats at 256 cycles of latency, and a deficit counter that counts only W beats guarantees 6.7% on a copy stream.
      - medium
      - The engine holds at most 15 read tags per port, and the deficit counter counts engine read and write beats.
-     - not yet run
+     - 15 engine tags and a deficit counter over read and write beats in the RTL. The host-share target is not yet measured.

@@ -139,7 +139,13 @@ RESULT_READY after all eight result beats of its sector were written.
 
 Each sub-bank grants one access per cycle in this order: fill, lane result
 write, lane read, writeback read. Requesters of one class are served
-round-robin.
+round-robin, and the lowest free slot is granted on allocation.
+
+A lookup granted in cycle ``t`` answers as of the end of that cycle,
+including its allocations, fills, result-ready events and releases. A
+read granted at ``t`` returns the data as it stood after every write
+granted up to ``t``. A slot released by a read granted at ``t`` is free for
+allocation, and counts toward the reserve, from ``t + 3``.
 
 Lanes
 -----
@@ -172,6 +178,33 @@ only for bytes within the length. Responses return in order per port, and
 port has its response. An error response sets ``wb_seq_write_err[e]`` with
 the lowest failing sector index.
 
+Forwarding and holds (not built yet)
+------------------------------------
+
+The hazard filter and forwarding are the next change. The rules below
+include the fixes of the second design review and of the Murphi models, and
+the RTL will follow them.
+
+* The producer of a source sector is fixed when the reader is accepted: the
+  youngest older command that writes that sector and runs. If that command
+  is data-complete when the walker reaches the sector, the reader reads
+  memory without waiting. A column cleared at data-completion therefore
+  never exposes an older, stale producer.
+* A reader links to its producer's result only while the producer runs, is
+  not data-complete, writes the whole sector, still holds the result in its
+  own slot, and no host write accepted between the producer and the reader
+  overlaps the sector. Otherwise the reader waits for the producer to be
+  data-complete (and for that host write's response) and reads memory.
+* A link adds a use to the producer's slot and counts against a cap of
+  ``SlotsPerBank - SlotReserve`` slots per bank held for commands younger
+  than the oldest command still allocating, links included. Past the cap
+  the reader waits instead of linking.
+* A host access held on a command is released by data-completion, or when
+  that command stops running because of a fault. A command accepted after
+  HALT_CLEAR never releases a hold because of an older fault.
+* A walker whose pointer is behind the head skips to the head, because an
+  entry that never ran can be freed before every walker has passed it.
+
 Vault port
 ----------
 
@@ -188,9 +221,34 @@ AW ``0x01``               completion records
 AW ``0x20`` to ``0x3F``   host write pieces, ``ID[4:0]`` = host write tag
 ========================= ==============================================
 
-Engine read data goes to the fetch without backpressure. Host read data
-goes to the host port through a skid buffer. Write responses are routed
-by ID, in order within an ID.
+AR is a pass-through, so a request leaves in the cycle it is offered. Host
+reads win AR, except that the engine wins the next contested grant after
+the host passed it, which gives the engine at least half of the grants.
+Engine read data goes to the fetch one cycle after the vault beat, with no
+backpressure. Host read data goes to the host port through a one-stage skid
+buffer, and RREADY falls only for a host beat that finds the skid full.
+
+AW and W are registered. A grant records the source and length in a
+two-entry order FIFO, and W always serves its head, so W beats follow AW
+order. A new burst is granted only when the previous one is on its last
+beat. Grants go to a host piece that is owed its beats, then to a record,
+then to an engine sector write, then to any host piece. While a host piece
+waits, every six engine data beats, read or write, owe the host one beat,
+which gives the host one beat in seven under full engine load. Write
+responses are routed by ID, in order within an ID.
+
+Host port
+---------
+
+Every accepted access passes one registered stage, where the hold table
+will sit, before its pieces are issued. A read reserves one 256-byte
+return slot per piece when it is accepted, and the piece ID is the slot's
+index, so a vault port's host data is always taken once the buffer bank
+is free. The buffer is four single-port RAMs of 64 rows, and a vault beat
+that finds its bank busy waits a cycle. The oldest read of an ID sends its
+first host beat in the cycle in which its second vault beat arrives. A
+write piece is buffered whole before its AW is offered, so its W beats
+leave without a gap.
 
 Sequencer
 ---------

@@ -19,54 +19,57 @@ Main path
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 55 15
+   :widths: 25 45 30
 
    * - Test
      - What it checks
      - Status
+   * - read error repeat
+     - 24 commands in a row that fault on a read error, then more commands
+     - ``read_error_repeat`` is a known issue (hang)
    * - host pass-through
      - Random legal host reads and writes, illegal bursts with SLVERR, per-ID order
-     - planned
+     - ``host_disjoint`` and ``host_illegal`` pass, ``host_rw`` is a known issue
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
-     - planned
+     - ``copy``, ``fill``, ``partial``, ``zero_length`` pass
    * - integer ops
      - Every integer opcode and type, vector and scalar B, every CMPSEL condition
-     - planned
+     - ``int_ops``, ``cmpsel`` pass
    * - accept checks
      - Each INVALID rule, UNSUPPORTED, CONTEXT_DISABLED, REGION_FAULT with the first bad sector rule
-     - planned
+     - ``invalid``, ``region_fault``, ``ctx_disabled``, ``fp_ops`` (integer-and-move) pass
    * - cancel and halt clear
      - Commands after a fault are CANCELLED until HALT_CLEAR, then run
-     - planned
+     - ``cancel``, ``cancel_read_error``, ``vault_errors`` pass
    * - queue full
      - Descriptors beyond the queue are refused with SLVERR and counted
-     - planned
+     - ``queue_full`` passes
    * - ring full
      - Small ring, records wait for RING_CONSUMER, execution continues
-     - planned
+     - ``ring_full`` passes
    * - aligned operands
      - A, B and destination congruent modulo 8 KiB (DR11)
-     - planned
+     - ``aligned_8k`` passes
    * - long stream
      - More commands than queue entries, random lengths and opcodes
-     - planned
+     - ``stream`` and ``random_mix`` with ``+HOST_DISJOINT`` pass
    * - copy stream with ring
      - 16 KiB copies with the ring on a port that carries data (DR10)
-     - planned
+     - ``copy_ring`` passes
    * - reset under traffic
      - Reset with reads outstanding on every port, then a descriptor and a host read in the first cycle after reset
-     - planned
+     - ``reset_traffic`` with ``+HOST_DISJOINT`` passes, but fewer than 32 reads are outstanding per port at the reset
    * - random initial state
      - The suite's main tests run from random flop and memory contents
-     - planned
+     - every top-level and unit test runs from random flop state
 
 Ordering, forwarding and faults
 -------------------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 55 15
+   :widths: 25 45 30
 
    * - Test
      - What it checks

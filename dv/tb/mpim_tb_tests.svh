@@ -501,6 +501,20 @@ task automatic test_cancel_read_error();
   repeat (4) random_integer_operation(8);
 endtask
 
+// many faults in a row: slots of every faulting command must come back
+task automatic test_read_error_repeat();
+  setup();
+  wait_host_idle();
+  for (int round = 0; round < 24; round++) begin
+    logic [39:0] a = alloc(16384);
+    preload_random(a, 16384);
+    inject_error(a[39:8] + 63, 1'b0);
+    issue(make_descriptor(OpCopy, TypeU32, 16384, 64'(a), 0, 64'(alloc(16384))));
+    clear_fault();
+  end
+  repeat (4) random_integer_operation(64);
+endtask
+
 task automatic test_vault_errors();
   logic [39:0] a = alloc(4096);
   logic [39:0] b = alloc(4096);
@@ -773,6 +787,7 @@ bit test_found;
 `MPIM_TB_TEST(cancel)
 `MPIM_TB_TEST(cancel_read_error)
 `MPIM_TB_TEST(vault_errors)
+`MPIM_TB_TEST(read_error_repeat)
 `MPIM_TB_TEST(queue_full)
 `MPIM_TB_TEST(ring_full)
 `MPIM_TB_TEST(aligned_8k)

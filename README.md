@@ -109,9 +109,13 @@ missed target or a weakness found by reasoning.
   behind an older command's writes to the same sectors, are not built. A
   command that reads what an older command in flight writes can read the
   old data. Tests keep dependent commands apart until this lands.
-- Slots of commands cancelled after a read error are not drained, so a
-  read error leaves slots allocated and the engine hangs. The tests
-  `cancel_read_error` and `vault_errors` fail for that reason.
+- Slots of a command that faults on a read error, and of commands
+  cancelled while their reads were in flight, are not drained. Each such
+  fault leaves slots allocated, and repeated faults exhaust the buffer and
+  hang the engine (`read_error_repeat` fails for that reason).
+- The reset test reaches 15 engine reads outstanding per port, but not 32
+  on every port at once: that needs 17 host pieces in flight on each of 32
+  ports, and the host port's return buffer holds 32 pieces in all.
 - The floating-point datapath is not connected to the lanes; the full
   build computes zero for FP opcodes (`fp_ops` on the full build fails).
 - The four performance targets are not measured, and the design has not
