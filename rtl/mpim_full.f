@@ -17,6 +17,10 @@ rtl/mpim_opbuf_bank.sv
 rtl/mpim_opbuf_access_xbar.sv
 rtl/mpim_opbuf_lookup_xbar.sv
 rtl/mpim_opbuf.sv
+rtl/mpim_fma_mul.sv
+rtl/mpim_fma_path.sv
+rtl/mpim_fma_round.sv
+rtl/mpim_lanes_fma.sv
 rtl/mpim_lanes_alu.sv
 rtl/mpim_lanes_lookup.sv
 rtl/mpim_lanes_dispatch.sv

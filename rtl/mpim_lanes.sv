@@ -5,13 +5,13 @@ module mpim_lanes
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter bit FpEnable = 1'b1
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // command table
-  input  cmd_info_t [QueueDepth-1:0] seq_cmd_table_i,
-  input  cmd_ptr_t                   seq_head_ptr_i,
-  input  cmd_ptr_t                   seq_tail_ptr_i,
+  input cmd_info_t [QueueDepth-1:0] seq_cmd_table_i,
+  input cmd_ptr_t                   seq_head_ptr_i,
+  input cmd_ptr_t                   seq_tail_ptr_i,
 
   // operand buffer
   output logic             [1:0] lanes_opbuf_lookup_valid_o,
@@ -119,6 +119,7 @@ module mpim_lanes
   cmd_idx_t dispatch_cmd;
   logic dispatch_first;
   logic dispatch_last;
+  logic [SectorOffW:0] dispatch_bytes;
 
   mpim_lanes_dispatch #(
     .QueueDepth(QueueDepth),
@@ -151,6 +152,7 @@ module mpim_lanes
     .dispatch_slice_cmd_o(dispatch_cmd),
     .dispatch_slice_first_o(dispatch_first),
     .dispatch_slice_last_o(dispatch_last),
+    .dispatch_slice_bytes_o(dispatch_bytes),
     .dispatch_regs_operand_wait_o(lanes_regs_operand_wait_o)
   );
 
@@ -197,6 +199,31 @@ module mpim_lanes
     end
   end
 
+  // sector bytes within the length, used by the fp lanes only
+  logic [NumLaneSlices-1:0][SectorOffW:0] skew_bytes_q;
+
+  if (FpEnable) begin : g_skew_bytes
+    always_comb begin
+      skew_bytes_q[0] = dispatch_bytes;
+    end
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned slice = 1; slice < NumLaneSlices; slice++) begin
+        if (skew_valid_q[slice-1]) begin
+          skew_bytes_q[slice] <= skew_bytes_q[slice-1];
+        end
+      end
+    end
+  end else begin : g_no_skew_bytes
+    // the integer-and-move dispatcher drives a constant here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SectorOffW:0] unused_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_bytes = dispatch_bytes;
+    assign skew_bytes_q = '0;
+  end
+
   // every slice reads its own beat of the b slot and the last slice carries release_use, so its
   // b read is held until each other slice has been granted the b read of that sector, which keeps
   // the release last even when refused grants break the skew order
@@ -237,6 +264,7 @@ module mpim_lanes
   for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice
     mpim_lanes_slice #(
       .Slice(slice),
+      .FpEnable(FpEnable),
       .OpQueueDepth(OpQueueDepth),
       .ReadAheadDepth(ReadAheadDepth),
       .LaneLatency(LaneLatency),
@@ -252,6 +280,7 @@ module mpim_lanes
       .skew_slice_scalar_i(skew_scalar_q[slice]),
       .skew_slice_a_ref_i(skew_a_ref_q[slice]),
       .skew_slice_b_ref_i(skew_b_ref_q[slice]),
+      .skew_slice_bytes_i(skew_bytes_q[slice]),
       .slice_dispatch_pop_o(slice_dispatch_pop[slice]),
       .release_slice_b_enable_i(release_b_enable[slice]),
       .slice_opbuf_a_rd_valid_o(lanes_opbuf_rd_valid_o[slice]),

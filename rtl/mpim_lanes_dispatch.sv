@@ -30,17 +30,18 @@ module mpim_lanes_dispatch
   input logic                     complete_dispatch_pop_i,
 
   // sector into slice 0
-  output logic             dispatch_slice_valid_o,
-  output opcode_e          dispatch_slice_opcode_o,
-  output etype_e           dispatch_slice_etype_o,
-  output cond_e            dispatch_slice_cond_o,
-  output logic             dispatch_slice_b_vector_o,
-  output logic      [63:0] dispatch_slice_scalar_o,
-  output slot_ref_t        dispatch_slice_a_ref_o,
-  output slot_ref_t        dispatch_slice_b_ref_o,
-  output cmd_idx_t         dispatch_slice_cmd_o,
-  output logic             dispatch_slice_first_o,
-  output logic             dispatch_slice_last_o,
+  output logic                     dispatch_slice_valid_o,
+  output opcode_e                  dispatch_slice_opcode_o,
+  output etype_e                   dispatch_slice_etype_o,
+  output cond_e                    dispatch_slice_cond_o,
+  output logic                     dispatch_slice_b_vector_o,
+  output logic      [        63:0] dispatch_slice_scalar_o,
+  output slot_ref_t                dispatch_slice_a_ref_o,
+  output slot_ref_t                dispatch_slice_b_ref_o,
+  output cmd_idx_t                 dispatch_slice_cmd_o,
+  output logic                     dispatch_slice_first_o,
+  output logic                     dispatch_slice_last_o,
+  output logic      [SectorOffW:0] dispatch_slice_bytes_o,
 
   output logic dispatch_regs_operand_wait_o
 );
@@ -190,5 +191,21 @@ module mpim_lanes_dispatch
   assign dispatch_slice_first_o = first_q;
   assign dispatch_slice_last_o = last_q;
   assign dispatch_regs_operand_wait_o = operand_wait_q;
+
+  // bytes of the sector within the length, for the fp flags
+  if (FpEnable) begin : g_bytes
+    logic [SectorOffW:0] bytes_q;
+
+    always_ff @(posedge clk_i) begin
+      if (dispatch) begin
+        bytes_q <= last_sector ? seq_cmd_table_i[cmd_idx].last_bytes :
+            (SectorOffW + 1)'(SectorBytes);
+      end
+    end
+
+    assign dispatch_slice_bytes_o = bytes_q;
+  end else begin : g_no_bytes
+    assign dispatch_slice_bytes_o = '0;
+  end
 
 endmodule

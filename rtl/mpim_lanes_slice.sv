@@ -2,6 +2,7 @@ module mpim_lanes_slice
   import mpim_pkg::*;
 #(
   parameter int unsigned Slice = 0,
+  parameter bit FpEnable = 1'b1,
   parameter int unsigned OpQueueDepth = 16,
   parameter int unsigned ReadAheadDepth = 5,
   parameter int unsigned LaneLatency = 10,
@@ -11,14 +12,15 @@ module mpim_lanes_slice
   input logic rst_ni,
 
   // sector from the skew chain
-  input logic             skew_slice_valid_i,
-  input opcode_e          skew_slice_opcode_i,
-  input etype_e           skew_slice_etype_i,
-  input cond_e            skew_slice_cond_i,
-  input logic             skew_slice_b_vector_i,
-  input logic      [63:0] skew_slice_scalar_i,
-  input slot_ref_t        skew_slice_a_ref_i,
-  input slot_ref_t        skew_slice_b_ref_i,
+  input logic                     skew_slice_valid_i,
+  input opcode_e                  skew_slice_opcode_i,
+  input etype_e                   skew_slice_etype_i,
+  input cond_e                    skew_slice_cond_i,
+  input logic                     skew_slice_b_vector_i,
+  input logic      [        63:0] skew_slice_scalar_i,
+  input slot_ref_t                skew_slice_a_ref_i,
+  input slot_ref_t                skew_slice_b_ref_i,
+  input logic      [SectorOffW:0] skew_slice_bytes_i,
 
   // dispatcher credit
   output logic slice_dispatch_pop_o,
@@ -54,6 +56,9 @@ module mpim_lanes_slice
   localparam int unsigned AluFirst = 2;
   localparam int unsigned AluLast = AluFirst + AluLatency - 1;
   localparam logic IsReleaseSlice = (Slice == NumLaneSlices - 1);
+  localparam int unsigned BeatBytes = VaultDataW / 8;
+  localparam int unsigned NumPairs = VaultDataW / 64;
+  localparam int unsigned NumElements = VaultDataW / 32;
 
   typedef struct packed {
     opcode_e     opcode;
@@ -257,9 +262,11 @@ module mpim_lanes_slice
   logic [63:0] scalar_q;
   beat_data_t scalar_beat;
   beat_data_t scalar_operand;
+  beat_data_t b_operand;
 
   // scalar b, replicated at the element width
   assign scalar_operand = replicate_scalar(op.scalar, op.etype);
+  assign b_operand = op.b_vector ? b_data : scalar_operand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +283,7 @@ module mpim_lanes_slice
       etype_q <= op.etype;
       cond_q <= op.cond;
       a_q <= a_data;
-      b_q <= op.b_vector ? b_data : scalar_operand;
+      b_q <= b_operand;
       scalar_q <= op.scalar;
     end
     for (int unsigned stage = 2; stage <= LaneLatency; stage++) begin
@@ -324,12 +331,103 @@ module mpim_lanes_slice
     end
   end
 
+  // fp lanes, one fused multiply-add per 64-bit lane pair
+  beat_data_t lane_data;
+  fp_flags_t  lane_flags;
+
+  if (FpEnable) begin : g_fp
+    typedef logic [NumElements-1:0] active_t;
+
+    active_t skew_active;
+    active_t active;
+    logic fp_start;
+    // the pairs run in lockstep, so pair 0 stands for all of them and the checker compares them
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NumPairs-1:0] pair_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+    beat_data_t fp_result;
+    fp_flags_t [NumPairs-1:0] pair_flags;
+    fp_flags_t fp_flags;
+
+    // space is guaranteed by the dispatcher credit as for the operation queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic active_push_ready;
+    logic active_valid;
+    logic [OpCntW-1:0] active_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // elements of this beat within the length
+    always_comb begin
+      for (int unsigned element = 0; element < NumElements; element++) begin
+        skew_active[element] = ((SectorOffW + 1)'(Slice * BeatBytes + 4 * element) <
+            skew_slice_bytes_i);
+      end
+    end
+
+    mpim_fifo #(
+      .data_t(active_t),
+      .Depth (OpQueueDepth)
+    ) u_active (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(skew_slice_valid_i),
+      .push_data_i(skew_active),
+      .push_ready_o(active_push_ready),
+      .pop_valid_o(active_valid),
+      .pop_data_o(active),
+      .pop_ready_i(start),
+      .count_o(active_count)
+    );
+
+    // the fma units take their operands from the queue outputs, one stage ahead of the integer
+    // operand register, so that the integer lane latency lines up with the shortest fma latency
+    assign fp_start = start && op_is_fp(op.opcode);
+
+    for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
+      mpim_lanes_fma #(
+        .Latency(LaneLatency)
+      ) u_fma (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .valid_i(fp_start),
+        .wide_i(type_is_wide(op.etype)),
+        .opcode_i(op.opcode),
+        .a_i(a_data[pair*64+:64]),
+        .b_i(b_operand[pair*64+:64]),
+        .s_i(scalar_operand[63:0]),
+        .active_i(active[2*pair+:2]),
+        .valid_o(pair_valid[pair]),
+        .result_o(fp_result[pair*64+:64]),
+        .flags_o(pair_flags[pair])
+      );
+    end
+
+    always_comb begin
+      fp_flags = '0;
+      for (int unsigned pair = 0; pair < NumPairs; pair++) begin
+        fp_flags = fp_flags | pair_flags[pair];
+      end
+    end
+
+    assign lane_data  = pair_valid[0] ? fp_result : delay_data_q[LaneLatency];
+    assign lane_flags = pair_valid[0] ? fp_flags : delay_flags_q[LaneLatency];
+  end else begin : g_no_fp
+    // the integer-and-move lanes drive a constant here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SectorOffW:0] unused_bytes;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_bytes = skew_slice_bytes_i;
+    assign lane_data = delay_data_q[LaneLatency];
+    assign lane_flags = delay_flags_q[LaneLatency];
+  end
+
   // result queue and writes
   slice_result_t stage_result;
 
   assign stage_result.a_ref = stage_ref_q[LaneLatency];
-  assign stage_result.data = delay_data_q[LaneLatency];
-  assign stage_result.flags = delay_flags_q[LaneLatency];
+  assign stage_result.data = lane_data;
+  assign stage_result.flags = lane_flags;
   assign wr_grant = result_valid && opbuf_slice_wr_ready_i;
 
   mpim_fifo #(

@@ -2,6 +2,7 @@ module mpim_lanes_checker
   import mpim_pkg::*;
 #(
   parameter  int unsigned QueueDepth = DefQueueDepth,
+  parameter  bit          FpEnable   = 1'b1,
   localparam int unsigned NumReaders = 2 * NumLaneSlices
 ) (
   input logic clk_i,
@@ -40,6 +41,8 @@ module mpim_lanes_checker
   input sector_idx_t [1:0] lookup_dispatch_sector,
   input logic        [1:0] dispatch_lookup_pop
 );
+
+  localparam int unsigned BufReadLatency = 3;
 
   function automatic cmd_ptr_t age(cmd_ptr_t ptr);
     return (ptr >= seq_head_ptr_i) ? ptr - seq_head_ptr_i :
@@ -136,6 +139,26 @@ module mpim_lanes_checker
         !g_slice[slice].u_slice.u_result.pop_valid_o));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(g_written[slice].u_written.pop_ready_i && !g_written[slice].u_written.pop_valid_o));
+  end
+
+  // fp lanes keep the operation queue order, run in lockstep and finish with the integer stage
+  if (FpEnable) begin : g_fp_checks
+    for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice_fp
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(g_slice[slice].u_slice.g_fp.u_active.push_valid_i &&
+          !g_slice[slice].u_slice.g_fp.u_active.push_ready_o));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(g_slice[slice].u_slice.g_fp.u_active.pop_ready_i &&
+          !g_slice[slice].u_slice.g_fp.u_active.pop_valid_o));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_slice[slice].u_slice.g_fp.u_active.count_o == g_slice[slice].u_slice.u_op.count_o);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_slice[slice].u_slice.g_fp.pair_valid == '0 ||
+          g_slice[slice].u_slice.g_fp.pair_valid == '1);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_slice[slice].u_slice.g_fp.pair_valid[0] |->
+          g_slice[slice].u_slice.stage_valid_q[g_slice[slice].u_slice.LaneLatency]);
+    end
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -313,4 +336,7 @@ module mpim_lanes_checker
 
 endmodule
 
-bind mpim_lanes mpim_lanes_checker #(.QueueDepth(QueueDepth)) u_mpim_lanes_checker (.*);
+bind mpim_lanes mpim_lanes_checker #(
+  .QueueDepth(QueueDepth),
+  .FpEnable  (FpEnable)
+) u_mpim_lanes_checker (.*);
