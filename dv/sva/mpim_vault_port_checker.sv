@@ -96,11 +96,11 @@ module mpim_vault_port_checker
 
   // vault master handshakes
   assert property (vault_aw_valid_o && !vault_aw_ready_i |=> vault_aw_valid_o && $stable(
-    vault_aw_o
+      vault_aw_o
   ));
   assert property (vault_w_valid_o && !vault_w_ready_i |=> vault_w_valid_o && $stable(vault_w_o));
   assert property (vault_ar_valid_o && !vault_ar_ready_i |=> vault_ar_valid_o && $stable(
-    vault_ar_o
+      vault_ar_o
   ));
   assert property (vault_aw_valid_o |-> vault_aw_o.size == VaultAxiSize &&
                    vault_aw_o.burst == AxiBurstIncr && vault_aw_o.len < 8'(BeatsPerSector));
@@ -110,21 +110,21 @@ module mpim_vault_port_checker
 
   // host read data toward the host port
   assert property (vp_host_r_valid_o && !host_vp_r_ready_i |=> vp_host_r_valid_o && $stable(
-    vp_host_r_o
+      vp_host_r_o
   ));
 
   // sources hold their requests, which the ar pass-through relies on
   assert property (host_vp_ar_valid_i && !vp_host_ar_ready_o |=> host_vp_ar_valid_i && $stable(
-    host_vp_ar_i
+      host_vp_ar_i
   ));
   assert property (fetch_vp_ar_valid_i && !vp_fetch_ar_ready_o |=> fetch_vp_ar_valid_i && $stable(
-    fetch_vp_ar_i
+      fetch_vp_ar_i
   ));
   assert property (host_vp_aw_valid_i && !vp_host_aw_ready_o |=> host_vp_aw_valid_i && $stable(
-    host_vp_aw_i
+      host_vp_aw_i
   ));
   assert property (wb_vp_aw_valid_i && !vp_wb_aw_ready_o |=> wb_vp_aw_valid_i && $stable(
-    wb_vp_aw_i
+      wb_vp_aw_i
   ));
   assert property (fetch_vp_ar_valid_i |-> 32'(fetch_vp_ar_i.tag) < EngineReadTags);
 
