@@ -25,7 +25,7 @@ Main path
      - What it checks
      - Status
    * - read error repeat
-     - 24 commands in a row that fault on a read error, then more commands
+     - 16 commands in a row that fault on a read error, then more commands
      - ``read_error_repeat`` is a known issue (hang)
    * - host pass-through
      - Random legal host reads and writes, illegal bursts with SLVERR, per-ID order

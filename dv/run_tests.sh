@@ -12,11 +12,17 @@ mkdir -p "$build_dir/logs"
 build() {
   local name=$1 defines=()
   rm -f "$build_dir/$name/Vmpim_tb"
-  [ "$name" = intmove ] && defines=(+define+MPIM_INTMOVE)
+  local checkers
+  checkers=$(ls dv/sva/*.sv)
+  # the integer-and-move build has no floating-point unit to bind to
+  if [ "$name" = intmove ]; then
+    defines=(+define+MPIM_INTMOVE)
+    checkers=$(grep -v mpim_lanes_fma_checker <<<"$checkers")
+  fi
   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique --timescale 1ns/1ps \
     "${defines[@]}" -f "rtl/mpim_$name.f" dv/models/fakeram7_64x256.sv \
-    $(ls dv/sva/*.sv 2>/dev/null) \
+    $checkers \
     dv/tb/mpim_tb_pkg.sv dv/tb/mpim_tb_vault.sv dv/tb/mpim_tb_host.sv \
     dv/tb/mpim_tb_apb.sv dv/tb/mpim_tb.sv \
     $(ls dv/model/*.c | grep -v selftest) \

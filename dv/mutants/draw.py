@@ -11,7 +11,9 @@ import subprocess
 from pathlib import Path
 
 TABLE = Path(__file__).with_name("mutants.tsv")
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+HEADER = ("# deliberate test bugs: each row is a one-line fault applied to a copy of the tree "
+          "by run_mutants.sh, never to the product\n"
+          "id\tunit\tfile\tline\tclass\told\tnew\ttest\n")
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -62,7 +64,7 @@ def main():
             candidates[kind].append(f"{name}\t{number}")
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    next_id = len(rows)
+    next_id = sum(1 for row in rows if row.startswith("M")) + 1
     for kind, want in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
         pool = "\n".join(candidates[kind]) + "\n"
         drawn = subprocess.run(["shuf", "-n", str(want)], input=pool, text=True,

@@ -15,19 +15,10 @@ run_one() {
   local tree="$work/$id"
   mkdir -p "$tree"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$tree")
-  local current
-  current=$(sed -n "${line}p" "$tree/$file" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then
-    echo "GONE $id: $file:$line no longer holds the drawn text"
+  if ! python3 "$root/dv/mutants/apply.py" "$tree/$file" "$line" "$old" "$new"; then
+    echo "GONE $id: $file no longer holds the drawn text"
     return
   fi
-  python3 - "$tree/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-lines[line - 1] = lines[line - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
   local status
   case "$test" in
     top:*)
@@ -55,7 +46,7 @@ PY
 export -f run_one
 export root work
 
-results=$(awk -F'\t' 'NR > 1' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
+results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line class old new test; do
   grep -qx "$unit" "$enabled" && printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
 echo "$results" | sort

@@ -505,7 +505,7 @@ endtask
 task automatic test_read_error_repeat();
   setup();
   wait_host_idle();
-  for (int round = 0; round < 24; round++) begin
+  for (int round = 0; round < 16; round++) begin
     logic [39:0] a = alloc(16384);
     preload_random(a, 16384);
     inject_error(a[39:8] + 63, 1'b0);

@@ -8,6 +8,9 @@ module mpim_opbuf_tb;
   parameter int unsigned NumCycles = 20000;
   parameter int unsigned Seed = 1;
 
+  // read data returns this many cycles after the grant
+  localparam int unsigned BufReadLatency = 3;
+
   localparam int NumBanks = NumPorts;
   localparam int NumSlots = SlotsPerBank;
   localparam int NumRounds = MaxSectors / NumPorts;

@@ -48,13 +48,16 @@ What the current RTL does, as exercised by the tests listed below:
   under 15 engine read tags per port, a slot table with a reserve for the
   oldest command, eight skewed lane slices at one sector per cycle, and
   per-port writeback walkers behind a write-release frontier.
+- Floating point in the full build: FADD, FSUB, FMUL and FMA on F32 and
+  F64, round to nearest even with subnormals kept, canonical NaN and sticky
+  flags over the elements within the length, from one fused multiply-add
+  datapath per lane pair (32 in all), four per slice.
 - APB registers, interrupt causes and 64-bit activity counters.
-- Two builds with identical ports: `mpim_full` and `mpim_intmove`.
+- Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
+  has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-The floating-point datapath (`mpim_lanes_fma`) is written and tested on
-its own, but is not yet connected to the lanes. The hazard filter,
-forwarding between commands and the drain of commands cancelled by a read
-error are not built. See the known issues.
+The hazard filter, forwarding between commands and the drain of commands
+cancelled by a read error are not built. See the known issues.
 
 ## Use
 
@@ -85,7 +88,7 @@ and the tests in `doc/test_plan.rst`.
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
-| Top-level tests | see the last line of the run; known issues below | `make test-top` |
+| Top-level tests | 32 of 41 pass; the 9 failures are the known issues below | `make test-top` |
 | Sequencer testbench | about 1.1 million checks per seed, three builds | `make test-sequencer` |
 | Operand buffer testbench | about 1.1 million checks per seed, two sizes | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -94,7 +97,24 @@ and the tests in `doc/test_plan.rst`.
 
 The four performance targets of `doc/interface.rst` (lanes active, vault
 data-beat slots, host read latency, host share of a port) have not been
-measured yet, and neither have synthesis and timing.
+measured yet.
+
+Synthesis and timing at the slow corner, 1739 ps, were run unit by unit
+with `make synth-<unit>` on the RTL of this revision except for the last
+sequencer and lanes changes. `make synth` itself has not run to the end.
+
+| Unit | Cells | Worst slack (ps) | Worst path |
+|---|---|---|---|
+| `mpim_vault_port` (one of 32) | 13,187 | +321 | host AW valid to ready |
+| `mpim_sequencer` | 121,071 | +14 | record ready into the record pipeline |
+| `mpim_regs` | 37,387 | +575 | APB address into the region table |
+| `mpim_fetch` | 668,206 | -125 | head pointer to the allocation request, no flop between |
+| `mpim_writeback` | 1,076,989 | +19 | head and tail pointers to the lookup request |
+| `mpim_host_port` | 160,835 | -152 | vault read data into the return buffer's write data |
+| `mpim_lanes_fma` (one of 32) | 44,220 | +335 | B operand into the first stage |
+| `mpim_lanes` | 1,986,252 | +60 | read-ahead queue pointer into the FMA first stage |
+| `mpim_opbuf_lookup_xbar` | 43,563 | -36 | writeback lookup request to ready, no flop between |
+| `mpim_opbuf_bank` (one of 32) | 13,291 | +586 | slot index into the map clear |
 
 ## Known issues
 
@@ -116,10 +136,20 @@ missed target or a weakness found by reasoning.
 - The reset test reaches 15 engine reads outstanding per port, but not 32
   on every port at once: that needs 17 host pieces in flight on each of 32
   ports, and the host port's return buffer holds 32 pieces in all.
-- The floating-point datapath is not connected to the lanes; the full
-  build computes zero for FP opcodes (`fp_ops` on the full build fails).
-- The four performance targets are not measured, and the design has not
-  been synthesized or timed.
+- The directed subnormal, overflow and NaN vectors from softfloatpy in
+  `dv/tests/cases` are not generated yet; FP is checked against C
+  `fma`/`fmaf` in the FMA testbench and against the reference model in
+  `fp_ops`.
+- The four performance targets are not measured.
+- Timing is missed on the first attempt in `mpim_fetch` (-125 ps),
+  `mpim_host_port` (-152 ps) and the operand buffer's lookup crossbar
+  (-36 ps), and at the block level by -389 ps on the AW handshake between
+  the host port and a vault port, which needs a register slice. The
+  operand buffer's access crossbar (48 readers, each choosing among 128
+  RAM words of 256 bits) did not fit in 24 GB during synthesis, so it has
+  no figure and `make synth` does not finish. The block is about 4.9
+  million cells without that crossbar, far more than the flow can place
+  and route whole.
 - The host port's read return buffer can lower a vault port's RREADY for
   a cycle when two ports write one buffer bank, which also stalls engine
   data on that port. It cannot deadlock, because return space is reserved
