@@ -139,6 +139,16 @@ module tb_mpim_sequencer;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // cycle watchdog: a run takes about 40,000 cycles, so a hang fails here
+  localparam int unsigned WatchdogCycles = 4_000_000;
+
+  initial begin
+    #(WatchdogCycles * 10);
+    $display("watchdog expired after %0d cycles", WatchdogCycles);
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
   // reference model of one command
   typedef struct {
     descriptor_t desc;
