@@ -70,7 +70,7 @@ cancelled by a read error are not built. See the known issues.
 | `make mutants` | the enabled rows of the mutant table `dv/mutants/mutants.tsv` |
 | `make model` | the two Murphi models (outside CI) |
 
-CI runs `.ci/run`, which is `make lint elab test mutants`. It uses
+CI runs `.ci/run`, which is `make lint elab mutants test`. It uses
 Verilator 5.052, slang, Yosys with `read_slang`, GCC and Python 3 as
 installed on the project's machine image, and fails if one is missing.
 `make model` needs the Debian package `rumur`. The SoftFloat cross-check
@@ -92,6 +92,7 @@ and the tests in `doc/test_plan.rst`.
 | Sequencer testbench | about 1.1 million checks per seed, three builds | `make test-sequencer` |
 | Operand buffer testbench | about 1.1 million checks per seed, two sizes | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
+| Mutants of the sequencer, operand buffer and FMA datapath | 11 of 11 killed | `make mutants` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in about 9.9 million states | `make model` |
 
