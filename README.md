@@ -101,8 +101,8 @@ data-beat slots, host read latency, host share of a port) have not been
 measured yet.
 
 Synthesis and timing at the slow corner, 1739 ps, were run unit by unit
-with `make synth-<unit>` on the RTL of this revision except for the last
-sequencer and lanes changes. `make synth` itself has not run to the end.
+with `make synth-<unit>` on the RTL as it stood during this session,
+before its last sequencer and lanes changes, so they need a rerun. `make synth` itself has not run to the end.
 
 | Unit | Cells | Worst slack (ps) | Worst path |
 |---|---|---|---|
@@ -157,6 +157,9 @@ missed target or a weakness found by reasoning.
   when the read is accepted.
 - Host writes leave the host port at one vault beat per cycle, half the
   host port's rate.
+- A writeback walker writes at best one sector every nine cycles per port,
+  and a fetch walker drops an allocation request without a handshake when
+  its command is cancelled. Neither is checked against a target yet.
 - Only the mutants of the units with their own testbenches (sequencer,
   operand buffer, FMA datapath) run in CI. The rows of the other units are
   in the table but each needs a rebuild of the top-level testbench, which
@@ -176,6 +179,6 @@ missed target or a weakness found by reasoning.
 | `dv/murphi` | Murphi models |
 | `dv/mutants` | mutant table and scripts |
 | `dv/models` | simulation model of the RAM macro |
-| `syn/` | elaboration scripts |
+| `syn/` | elaboration, synthesis and timing scripts, and the SDC |
 | `doc/` | specification and design documents |
 | `include/` | register header |
