@@ -129,61 +129,25 @@ module mpim_fetch
     .key_o ({oldest_age, oldest_ptr})
   );
 
-  // per-entry reduction over ports, done as a minimum so that it matches
-  // the error tree in latency and never runs ahead of a read error
-  localparam int unsigned TreeLatency = (NumPorts <= 4) ? 1 : (NumPorts <= 16) ? 2 : 3;
-  localparam int unsigned ProgressLatency = TreeLatency + 1;
-
+  // per-entry reduction over ports
   logic [QueueDepth-1:0] entry_done;
   err_key_t [QueueDepth-1:0] entry_err_key;
-
-  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
-    logic [NumPorts-1:0] port_done;
-    err_key_t [NumPorts-1:0] port_err_key;
-
-    for (genvar port = 0; port < NumPorts; port++) begin : g_port
-      assign port_done[port] = walker_done[port][entry];
-      assign port_err_key[port] = walker_err_key[port][entry];
-    end
-
-    mpim_min_tree #(
-      .NumIn(NumPorts),
-      .KeyW (1)
-    ) u_done_tree (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .key_i (port_done),
-      .key_o (entry_done[entry])
-    );
-
-    mpim_min_tree #(
-      .NumIn(NumPorts),
-      .KeyW (ReadErrKeyW)
-    ) u_err_tree (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .key_i (port_err_key),
-      .key_o (entry_err_key[entry])
-    );
-  end
-
-  // an entry counts only once it was visible for the whole reduction, so a
-  // reused entry never shows the result of its previous command
-  logic [ProgressLatency-1:0][QueueDepth-1:0] visible_history_q;
   logic [QueueDepth-1:0] visible_settled;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      visible_history_q <= '0;
-    end else begin
-      visible_history_q[0] <= entry_visible;
-      for (int stage = 1; stage < ProgressLatency; stage++) begin
-        visible_history_q[stage] <= visible_history_q[stage-1] & entry_visible;
-      end
-    end
-  end
-
-  assign visible_settled = visible_history_q[ProgressLatency-1];
+  mpim_entry_reduce #(
+    .NumPorts  (NumPorts),
+    .QueueDepth(QueueDepth),
+    .KeyW      (ReadErrKeyW)
+  ) u_reduce (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .entry_visible_i(entry_visible),
+    .port_done_i    (walker_done),
+    .port_key_i     (walker_err_key),
+    .entry_done_o   (entry_done),
+    .entry_key_o    (entry_err_key),
+    .entry_settled_o(visible_settled)
+  );
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_out
     logic err_seen;

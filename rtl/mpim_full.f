@@ -10,6 +10,7 @@ rtl/mpim_seq_accept.sv
 rtl/mpim_seq_record.sv
 rtl/mpim_sequencer.sv
 rtl/mpim_min_tree.sv
+rtl/mpim_entry_reduce.sv
 rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
 rtl/mpim_opbuf_slot_table.sv
