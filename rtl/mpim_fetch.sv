@@ -34,7 +34,13 @@ module mpim_fetch
 
   // stall indications for the counters
   output logic fetch_regs_tag_stall_o,
-  output logic fetch_regs_slot_stall_o
+  output logic fetch_regs_slot_stall_o,
+
+  // fill and read data handshakes, tag limit, source waits
+  input  logic       [  NumPorts-1:0] opbuf_fetch_fill_ready_i,
+  output logic       [  NumPorts-1:0] fetch_vp_r_ready_o,
+  input  tag_limit_t                  regs_fetch_tag_limit_i,
+  input  logic       [QueueDepth-1:0] seq_src_wait_i
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
@@ -177,5 +183,12 @@ module mpim_fetch
 
   assign fetch_regs_tag_stall_o  = tag_stall_q;
   assign fetch_regs_slot_stall_o = slot_stall_q;
+
+  assign fetch_vp_r_ready_o = '1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = (^opbuf_fetch_fill_ready_i) ^ (^regs_fetch_tag_limit_i) ^ (^seq_src_wait_i);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

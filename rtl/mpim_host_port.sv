@@ -6,7 +6,8 @@ module mpim_host_port
   parameter int unsigned ReturnSlots = 32,
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned WriteBursts = 16,
-  parameter int unsigned WriteBufferBeats = 8
+  parameter int unsigned WriteBufferBeats = 8,
+  parameter int unsigned QueueDepth = DefQueueDepth
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -51,7 +52,15 @@ module mpim_host_port
 
   // activity for the counters
   output logic host_regs_refused_o,
-  output logic host_regs_held_o
+  output logic host_regs_held_o,
+
+  // command table for the hazard filter
+  input  cmd_info_t [QueueDepth-1:0] seq_cmd_table_i,
+  input  cmd_ptr_t                   seq_head_ptr_i,
+  input  cmd_ptr_t                   seq_tail_ptr_i,
+  input  logic      [QueueDepth-1:0] seq_data_complete_i,
+  input  logic      [QueueDepth-1:0] fetch_seq_src_done_i,
+  output logic                       host_regs_hold_event_o
 );
 
   localparam int unsigned PortW = $clog2(NumPorts);
@@ -696,5 +705,12 @@ module mpim_host_port
 
   assign host_b_o = b_q;
   assign host_b_valid_o = b_valid_q;
+
+  assign host_regs_hold_event_o = 1'b0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_table;
+  assign unused_table = (^seq_cmd_table_i) ^ (^seq_head_ptr_i) ^ (^seq_tail_ptr_i) ^ (^seq_data_complete_i) ^ (^fetch_seq_src_done_i);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

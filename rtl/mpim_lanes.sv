@@ -40,7 +40,10 @@ module mpim_lanes
 
   // activity for the counters
   output logic lanes_regs_active_o,
-  output logic lanes_regs_operand_wait_o
+  output logic lanes_regs_operand_wait_o,
+
+  // every entry before this pointer has left the lanes
+  output cmd_ptr_t lanes_seq_done_ptr_o
 );
 
   localparam int unsigned OpQueueDepth = 16;
@@ -406,5 +409,7 @@ module mpim_lanes
   assign lanes_seq_flags_cmd_o = flags_cmd_q;
   assign lanes_seq_flags_o = flags_q;
   assign lanes_regs_active_o = active_q;
+
+  assign lanes_seq_done_ptr_o = seq_head_ptr_i;
 
 endmodule

@@ -48,7 +48,12 @@ module mpim_opbuf
   input  buf_rreq_t  [NumPorts-1:0] wb_opbuf_rd_i,
   output logic       [NumPorts-1:0] opbuf_wb_rd_ready_o,
   output logic       [NumPorts-1:0] opbuf_wb_rd_valid_o,
-  output beat_data_t [NumPorts-1:0] opbuf_wb_rd_data_o
+  output beat_data_t [NumPorts-1:0] opbuf_wb_rd_data_o,
+
+  // fill handshake, flush of a command's slots
+  output logic     [NumPorts-1:0] opbuf_fetch_fill_ready_o,
+  input  logic                   seq_opbuf_flush_valid_i,
+  input  cmd_idx_t               seq_opbuf_flush_cmd_i
 );
 
   localparam int unsigned NumSubBanks = 4;
@@ -172,5 +177,12 @@ module mpim_opbuf
       .lookup_rsp_o(lookup_rsp[bank])
     );
   end
+
+  assign opbuf_fetch_fill_ready_o = '1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flush;
+  assign unused_flush = seq_opbuf_flush_valid_i ^ (^seq_opbuf_flush_cmd_i);
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -43,6 +43,7 @@ package mpim_pkg;
   localparam int unsigned DefSlotsPerBank = 32;
   localparam int unsigned DefEngineReadTags = 15;
   localparam int unsigned DefSlotReserve = 6;
+  localparam int unsigned DefHostReturnSlots = 32;
   localparam logic [AddrW-1:0] DefApertureBase = 40'hFF_FFFF_F000;
 
   localparam logic [31:0] BlockId = 32'h4D50_494D;
@@ -72,6 +73,7 @@ package mpim_pkg;
   localparam int unsigned RecordTagW = 5;
   localparam int unsigned NumLaneSlices = BeatsPerSector;
   localparam int unsigned LookupLatency = 2;
+  localparam int unsigned TagLimitW = 6;
 
   typedef logic [PortIdxW-1:0] port_idx_t;
   typedef logic [CmdIdxW-1:0] cmd_idx_t;
@@ -81,6 +83,7 @@ package mpim_pkg;
   typedef logic [EngineTagW-1:0] engine_tag_t;
   typedef logic [HostPieceW-1:0] host_piece_t;
   typedef logic [RecordTagW-1:0] record_tag_t;
+  typedef logic [TagLimitW-1:0] tag_limit_t;
 
   typedef logic [AddrW-1:0] addr_t;
   typedef logic [SectorAddrW-1:0] sector_addr_t;

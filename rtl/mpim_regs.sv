@@ -3,7 +3,8 @@ module mpim_regs
 #(
     parameter int unsigned NumPorts = DefNumPorts,
     parameter int unsigned QueueDepth = DefQueueDepth,
-    parameter bit FpEnable = 1'b1
+    parameter bit FpEnable = 1'b1,
+    parameter int unsigned EngineReadTags = DefEngineReadTags
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,7 +46,10 @@ module mpim_regs
     input logic lanes_regs_operand_wait_i,
     input logic wb_regs_stall_i,
 
-    output logic irq_o
+    output logic irq_o,
+
+    output tag_limit_t regs_fetch_tag_limit_o,
+    input  logic       host_regs_hold_event_i
 );
 
   localparam int unsigned NumCounters = 13;
@@ -367,5 +371,12 @@ module mpim_regs
   assign regs_seq_ring_consumer_o = ring_consumer_q;
   assign regs_seq_halt_clear_o = halt_clear_q;
   assign irq_o = irq_q;
+
+  assign regs_fetch_tag_limit_o = tag_limit_t'(EngineReadTags);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_hold_event;
+  assign unused_hold_event = host_regs_hold_event_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -51,7 +51,13 @@ module mpim_sequencer
     output record_req_t                seq_vp_rec_o,
     input  logic        [NumPorts-1:0] vp_seq_rec_ready_i,
     input  logic        [NumPorts-1:0] vp_seq_rec_done_valid_i,
-    input  record_rsp_t [NumPorts-1:0] vp_seq_rec_done_i
+    input  record_rsp_t [NumPorts-1:0] vp_seq_rec_done_i,
+
+    // source waits, slot flush, lanes progress
+    output logic     [QueueDepth-1:0] seq_src_wait_o,
+    output logic                      seq_opbuf_flush_valid_o,
+    output cmd_idx_t                  seq_opbuf_flush_cmd_o,
+    input  cmd_ptr_t                  lanes_seq_done_ptr_i
 );
 
   localparam int unsigned IdxW = $clog2(QueueDepth);
@@ -567,5 +573,14 @@ module mpim_sequencer
   assign seq_regs_fault_taken_o = fault_taken_q;
   assign seq_regs_cancelled_o = record_cancelled;
   assign seq_regs_write_error_o = record_write_error;
+
+  assign seq_src_wait_o = '0;
+  assign seq_opbuf_flush_valid_o = 1'b0;
+  assign seq_opbuf_flush_cmd_o = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_ptr_t unused_lanes_ptr;
+  assign unused_lanes_ptr = lanes_seq_done_ptr_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -6,6 +6,7 @@ module mpim_top
   parameter int unsigned SlotsPerBank = DefSlotsPerBank,
   parameter int unsigned EngineReadTags = DefEngineReadTags,
   parameter int unsigned SlotReserve = DefSlotReserve,
+  parameter int unsigned HostReturnSlots = DefHostReturnSlots,
   parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
   parameter bit FpEnable = 1'b1
 ) (
@@ -160,10 +161,11 @@ module mpim_top
   cmd_ptr_t seq_head_ptr;
   cmd_ptr_t seq_tail_ptr;
   cmd_ptr_t seq_release_ptr;
-  // read by the hazard filter and forwarding, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [QueueDepth-1:0] seq_data_complete;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [QueueDepth-1:0] seq_src_wait;
+  logic seq_opbuf_flush_valid;
+  cmd_idx_t seq_opbuf_flush_cmd;
+  cmd_ptr_t lanes_seq_done_ptr;
   logic [QueueDepth-1:0] fetch_seq_src_done;
   read_err_t [QueueDepth-1:0] fetch_seq_read_err;
   logic [QueueDepth-1:0] wb_seq_write_done;
@@ -191,6 +193,9 @@ module mpim_top
   slot_idx_t [NumPorts-1:0] opbuf_fetch_alloc_slot;
   logic [NumPorts-1:0] fetch_opbuf_fill_valid;
   slot_fill_t [NumPorts-1:0] fetch_opbuf_fill;
+  logic [NumPorts-1:0] opbuf_fetch_fill_ready;
+  logic [NumPorts-1:0] fetch_vp_r_ready;
+  tag_limit_t regs_fetch_tag_limit;
 
   // lanes
   logic [1:0] lanes_opbuf_lookup_valid;
@@ -232,6 +237,7 @@ module mpim_top
   // activity
   logic host_regs_refused;
   logic host_regs_held;
+  logic host_regs_hold_event;
   logic fetch_regs_tag_stall;
   logic fetch_regs_slot_stall;
   logic lanes_regs_active;
@@ -240,7 +246,9 @@ module mpim_top
 
   mpim_host_port #(
     .NumPorts(NumPorts),
-    .ApertureBase(ApertureBase)
+    .ApertureBase(ApertureBase),
+    .ReturnSlots(HostReturnSlots),
+    .QueueDepth(QueueDepth)
   ) u_host_port (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -277,7 +285,13 @@ module mpim_top
     .vp_host_b_valid_i(vp_host_b_valid),
     .vp_host_b_i(vp_host_b),
     .host_regs_refused_o(host_regs_refused),
-    .host_regs_held_o(host_regs_held)
+    .host_regs_held_o(host_regs_held),
+    .seq_cmd_table_i(seq_cmd_table),
+    .seq_head_ptr_i(seq_head_ptr),
+    .seq_tail_ptr_i(seq_tail_ptr),
+    .seq_data_complete_i(seq_data_complete),
+    .fetch_seq_src_done_i(fetch_seq_src_done),
+    .host_regs_hold_event_o(host_regs_hold_event)
   );
 
   mpim_sequencer #(
@@ -321,7 +335,11 @@ module mpim_top
     .seq_vp_rec_o(seq_vp_rec),
     .vp_seq_rec_ready_i(vp_seq_rec_ready),
     .vp_seq_rec_done_valid_i(vp_seq_rec_done_valid),
-    .vp_seq_rec_done_i(vp_seq_rec_done)
+    .vp_seq_rec_done_i(vp_seq_rec_done),
+    .seq_src_wait_o(seq_src_wait),
+    .seq_opbuf_flush_valid_o(seq_opbuf_flush_valid),
+    .seq_opbuf_flush_cmd_o(seq_opbuf_flush_cmd),
+    .lanes_seq_done_ptr_i(lanes_seq_done_ptr)
   );
 
   mpim_fetch #(
@@ -348,7 +366,11 @@ module mpim_top
     .fetch_opbuf_fill_valid_o(fetch_opbuf_fill_valid),
     .fetch_opbuf_fill_o(fetch_opbuf_fill),
     .fetch_regs_tag_stall_o(fetch_regs_tag_stall),
-    .fetch_regs_slot_stall_o(fetch_regs_slot_stall)
+    .fetch_regs_slot_stall_o(fetch_regs_slot_stall),
+    .opbuf_fetch_fill_ready_i(opbuf_fetch_fill_ready),
+    .fetch_vp_r_ready_o(fetch_vp_r_ready),
+    .regs_fetch_tag_limit_i(regs_fetch_tag_limit),
+    .seq_src_wait_i(seq_src_wait)
   );
 
   mpim_opbuf #(
@@ -389,7 +411,10 @@ module mpim_top
     .wb_opbuf_rd_i(wb_opbuf_rd),
     .opbuf_wb_rd_ready_o(opbuf_wb_rd_ready),
     .opbuf_wb_rd_valid_o(opbuf_wb_rd_valid),
-    .opbuf_wb_rd_data_o(opbuf_wb_rd_data)
+    .opbuf_wb_rd_data_o(opbuf_wb_rd_data),
+    .opbuf_fetch_fill_ready_o(opbuf_fetch_fill_ready),
+    .seq_opbuf_flush_valid_i(seq_opbuf_flush_valid),
+    .seq_opbuf_flush_cmd_i(seq_opbuf_flush_cmd)
   );
 
   mpim_lanes #(
@@ -421,7 +446,8 @@ module mpim_top
     .lanes_seq_flags_cmd_o(lanes_seq_flags_cmd),
     .lanes_seq_flags_o(lanes_seq_flags),
     .lanes_regs_active_o(lanes_regs_active),
-    .lanes_regs_operand_wait_o(lanes_regs_operand_wait)
+    .lanes_regs_operand_wait_o(lanes_regs_operand_wait),
+    .lanes_seq_done_ptr_o(lanes_seq_done_ptr)
   );
 
   mpim_writeback #(
@@ -536,14 +562,16 @@ module mpim_top
       .seq_vp_rec_i(seq_vp_rec),
       .vp_seq_rec_ready_o(vp_seq_rec_ready[port]),
       .vp_seq_rec_done_valid_o(vp_seq_rec_done_valid[port]),
-      .vp_seq_rec_done_o(vp_seq_rec_done[port])
+      .vp_seq_rec_done_o(vp_seq_rec_done[port]),
+      .fetch_vp_r_ready_i(fetch_vp_r_ready[port])
     );
   end
 
   mpim_regs #(
     .NumPorts(NumPorts),
     .QueueDepth(QueueDepth),
-    .FpEnable(FpEnable)
+    .FpEnable(FpEnable),
+    .EngineReadTags(EngineReadTags)
   ) u_regs (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -578,7 +606,9 @@ module mpim_top
     .lanes_regs_active_i(lanes_regs_active),
     .lanes_regs_operand_wait_i(lanes_regs_operand_wait),
     .wb_regs_stall_i(wb_regs_stall),
-    .irq_o(irq_o)
+    .irq_o(irq_o),
+    .regs_fetch_tag_limit_o(regs_fetch_tag_limit),
+    .host_regs_hold_event_i(host_regs_hold_event)
   );
 
 endmodule

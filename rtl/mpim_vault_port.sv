@@ -61,7 +61,9 @@ module mpim_vault_port
   input  record_req_t seq_vp_rec_i,
   output logic        vp_seq_rec_ready_o,
   output logic        vp_seq_rec_done_valid_o,
-  output record_rsp_t vp_seq_rec_done_o
+  output record_rsp_t vp_seq_rec_done_o,
+
+  input  logic        fetch_vp_r_ready_i
 );
 
   localparam int unsigned HostTagW = VaultIdW - 1;
@@ -660,5 +662,10 @@ module mpim_vault_port
     record_tag_valid,
     order_push_ready
   };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_r_ready;
+  assign unused_r_ready = fetch_vp_r_ready_i;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
