@@ -60,7 +60,8 @@ module mpim_host_port
   input  cmd_ptr_t                   seq_tail_ptr_i,
   input  logic      [QueueDepth-1:0] seq_data_complete_i,
   input  logic      [QueueDepth-1:0] fetch_seq_src_done_i,
-  output logic                       host_regs_hold_event_o
+  output logic                       host_regs_hold_event_o,
+  output logic      [QueueDepth-1:0] host_seq_wait_o
 );
 
   localparam int unsigned PortW = $clog2(NumPorts);
@@ -707,6 +708,7 @@ module mpim_host_port
   assign host_b_valid_o = b_valid_q;
 
   assign host_regs_hold_event_o = 1'b0;
+  assign host_seq_wait_o = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_table;

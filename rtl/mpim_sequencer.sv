@@ -57,7 +57,8 @@ module mpim_sequencer
     output logic     [QueueDepth-1:0] seq_src_wait_o,
     output logic                      seq_opbuf_flush_valid_o,
     output cmd_idx_t                  seq_opbuf_flush_cmd_o,
-    input  cmd_ptr_t                  lanes_seq_done_ptr_i
+    input  cmd_ptr_t                  lanes_seq_done_ptr_i,
+    input  logic     [QueueDepth-1:0] host_seq_wait_i
 );
 
   localparam int unsigned IdxW = $clog2(QueueDepth);
@@ -581,6 +582,8 @@ module mpim_sequencer
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_ptr_t unused_lanes_ptr;
   assign unused_lanes_ptr = lanes_seq_done_ptr_i;
+  logic [QueueDepth-1:0] unused_host_wait;
+  assign unused_host_wait = host_seq_wait_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -163,6 +163,7 @@ module mpim_top
   cmd_ptr_t seq_release_ptr;
   logic [QueueDepth-1:0] seq_data_complete;
   logic [QueueDepth-1:0] seq_src_wait;
+  logic [QueueDepth-1:0] host_seq_wait;
   logic seq_opbuf_flush_valid;
   cmd_idx_t seq_opbuf_flush_cmd;
   cmd_ptr_t lanes_seq_done_ptr;
@@ -291,7 +292,8 @@ module mpim_top
     .seq_tail_ptr_i(seq_tail_ptr),
     .seq_data_complete_i(seq_data_complete),
     .fetch_seq_src_done_i(fetch_seq_src_done),
-    .host_regs_hold_event_o(host_regs_hold_event)
+    .host_regs_hold_event_o(host_regs_hold_event),
+    .host_seq_wait_o(host_seq_wait)
   );
 
   mpim_sequencer #(
@@ -339,7 +341,8 @@ module mpim_top
     .seq_src_wait_o(seq_src_wait),
     .seq_opbuf_flush_valid_o(seq_opbuf_flush_valid),
     .seq_opbuf_flush_cmd_o(seq_opbuf_flush_cmd),
-    .lanes_seq_done_ptr_i(lanes_seq_done_ptr)
+    .lanes_seq_done_ptr_i(lanes_seq_done_ptr),
+    .host_seq_wait_i(host_seq_wait)
   );
 
   mpim_fetch #(
