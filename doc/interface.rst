@@ -27,17 +27,18 @@ integer-and-move ``mpim_intmove``: no floating-point hardware; FP opcodes
                  complete with status UNSUPPORTED
 ================ ===================================================
 
-================== ================ =========================================
-Parameter          Default          Meaning
-================== ================ =========================================
-``NumPorts``       32               vault ports, a power of two from 4 to 32
-``QueueDepth``     32               command queue entries, a power of two
-``SlotsPerBank``   32               operand buffer sectors per bank
-``EngineReadTags`` 15               engine reads outstanding per vault port
-``SlotReserve``    6                slots per bank kept for the oldest command
-``ApertureBase``   0xFF_FFFF_F000   command aperture, 4 KiB aligned
-``FpEnable``       1                0 in the integer-and-move build
-================== ================ =========================================
+==================== ================ =========================================
+Parameter            Default          Meaning
+==================== ================ =========================================
+``NumPorts``         32               vault ports, a power of two from 4 to 32
+``QueueDepth``       32               command queue entries, a power of two
+``SlotsPerBank``     32               operand buffer sectors per bank
+``EngineReadTags``   15               reset value of ENGINE_READ_TAGS
+``SlotReserve``      6                slots per bank kept for the oldest command
+``HostReturnSlots``  32               256-byte host read return slots
+``ApertureBase``     0xFF_FFFF_F000   command aperture, 4 KiB aligned
+``FpEnable``         1                0 in the integer-and-move build
+==================== ================ =========================================
 
 Ports
 -----
@@ -426,8 +427,13 @@ Vault side
 Every engine read and every engine write is one sector, an 8-beat INCR
 burst of 32-byte beats at a sector address. Completion records are single
 32-byte writes. Host pieces are bursts of 2 to 8 beats inside one sector.
-Each vault port has at most 32 reads outstanding, of which the engine uses
-at most ``EngineReadTags``. Read responses of different IDs may return in
+Each vault port has at most 32 reads outstanding. The engine holds at
+most ENGINE_READ_TAGS of them (1 to 32, reset value ``EngineReadTags``),
+and host reads use the tags that the engine does not hold. Lowering
+ENGINE_READ_TAGS below the number of engine reads outstanding only stops
+new engine reads. With ENGINE_READ_TAGS at 32, the engine can hold all 32
+tags of a port, host reads then wait for a tag, and the host targets below
+do not apply. Read responses of different IDs may return in
 any order and interleaved. Write responses are expected in order within an
 ID.
 
@@ -474,6 +480,9 @@ Offset  Name              Access Reset      Fields
 0x008   STATUS            RO     0          [0] HALTED, [1] BUSY, [13:8] FREE_ENTRIES
 0x00C   CONTROL           WO     0          [0] HALT_CLEAR, [1] COUNTER_CLEAR, reads 0
 0x010   CTX_ENABLE        RW     0          [15:0] one enable per context
+0x014   ENGINE_READ_TAGS  RW     15         [5:0] engine reads outstanding per vault
+                                            port, 1 to 32; another value gets
+                                            PSLVERR
 0x020   RING_BASE         RW     0          ring base address bits [39:8]
 0x024   RING_SIZE         RW     4          [4:0] log2 of the record count, 0 to 16,
                                             a larger value gets PSLVERR
@@ -511,6 +520,7 @@ Offset Counter               Counts
 0x090  CANCELLED             CANCELLED records
 0x098  REFUSED               refused descriptors
 0x0A0  WRITE_ERRORS          WRITE_ERROR records
+0x0A8  HOST_HELD             host accesses held by a hazard
 ====== ===================== ===========================================
 
 Region entry ``n`` is at ``0x400 + 16 * n``.
