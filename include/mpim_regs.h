@@ -9,6 +9,7 @@
 #define MPIM_REG_STATUS             0x008u
 #define MPIM_REG_CONTROL            0x00Cu
 #define MPIM_REG_CTX_ENABLE         0x010u
+#define MPIM_REG_ENGINE_READ_TAGS   0x014u
 #define MPIM_REG_RING_BASE          0x020u
 #define MPIM_REG_RING_SIZE          0x024u
 #define MPIM_REG_RING_PRODUCER      0x028u
@@ -34,6 +35,15 @@
 #define MPIM_CONTROL_HALT_CLEAR     (1u << 0)
 #define MPIM_CONTROL_COUNTER_CLEAR  (1u << 1)
 
+/* engine read tags per vault port, 1 to 32 */
+#define MPIM_ENGINE_READ_TAGS_MASK  0x0000003Fu
+#define MPIM_ENGINE_READ_TAGS_MAX   32u
+#define MPIM_ENGINE_READ_TAGS_RESET 15u
+
+/* ring */
+#define MPIM_RING_SIZE_MASK         0x0000001Fu
+#define MPIM_RING_SIZE_MAX          16u
+
 /* interrupt causes, for IRQ_STATUS and IRQ_ENABLE */
 #define MPIM_IRQ_COMPLETION         (1u << 0)
 #define MPIM_IRQ_FAULT              (1u << 1)
@@ -54,6 +64,7 @@
 #define MPIM_CNT_CANCELLED          0x090u
 #define MPIM_CNT_REFUSED            0x098u
 #define MPIM_CNT_WRITE_ERRORS       0x0A0u
+#define MPIM_CNT_HOST_HELD          0x0A8u
 
 /* region table */
 #define MPIM_REGIONS                64u

@@ -8,6 +8,8 @@ rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv
 rtl/mpim_seq_accept.sv
 rtl/mpim_seq_record.sv
+rtl/mpim_seq_overlap.sv
+rtl/mpim_seq_drain.sv
 rtl/mpim_sequencer.sv
 rtl/mpim_min_tree.sv
 rtl/mpim_entry_reduce.sv

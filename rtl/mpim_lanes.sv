@@ -47,7 +47,8 @@ module mpim_lanes
 );
 
   localparam int unsigned OpQueueDepth = 16;
-  localparam int unsigned ReadAheadDepth = 5;
+  // operand reads in flight plus the beat being consumed and one of slack
+  localparam int unsigned ReadAheadDepth = BufReadLatency + 2;
   localparam int unsigned LaneLatency = 10;
   localparam int unsigned ResultDepth = LaneLatency + 2;
   localparam int unsigned FoundDepth = 8;
@@ -55,15 +56,14 @@ module mpim_lanes
   localparam int unsigned ReleaseSlice = NumLaneSlices - 1;
   localparam int unsigned AheadCntW = $clog2(OpQueueDepth + 1);
 
-  // the head is read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  cmd_ptr_t unused_head_ptr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam int unsigned PtrW = $clog2(QueueDepth) + 1;
+  localparam int unsigned DoneDelay = LookupLatency;
 
-  assign unused_head_ptr = seq_head_ptr_i;
+  typedef logic [PtrW-1:0] ptr_t;
 
   typedef struct packed {
     slot_ref_t a_ref;
+    cmd_ptr_t  ptr;
     cmd_idx_t  cmd;
     logic      first;
     logic      last;
@@ -80,6 +80,8 @@ module mpim_lanes
   /* verilator lint_on UNUSEDSIGNAL */
   slot_ref_t [1:0] lookup_dispatch_ref;
   logic [1:0] dispatch_lookup_pop;
+  logic [1:0] lookup_req_valid;
+  cmd_ptr_t [1:0] lookup_req_ptr;
 
   for (genvar operand = 0; operand < 2; operand++) begin : g_lookup
     mpim_lanes_lookup #(
@@ -104,7 +106,9 @@ module mpim_lanes
       .lookup_dispatch_ptr_o(lookup_dispatch_ptr[operand]),
       .lookup_dispatch_sector_o(lookup_dispatch_sector[operand]),
       .lookup_dispatch_ref_o(lookup_dispatch_ref[operand]),
-      .dispatch_lookup_pop_i(dispatch_lookup_pop[operand])
+      .dispatch_lookup_pop_i(dispatch_lookup_pop[operand]),
+      .lookup_req_valid_o(lookup_req_valid[operand]),
+      .lookup_req_ptr_o(lookup_req_ptr[operand])
     );
   end
 
@@ -120,6 +124,8 @@ module mpim_lanes
   slot_ref_t dispatch_a_ref;
   slot_ref_t dispatch_b_ref;
   cmd_idx_t dispatch_cmd;
+  cmd_ptr_t dispatch_ptr;
+  cmd_ptr_t dispatch_walk_ptr;
   logic dispatch_first;
   logic dispatch_last;
   logic [SectorOffW:0] dispatch_bytes;
@@ -153,10 +159,12 @@ module mpim_lanes
     .dispatch_slice_a_ref_o(dispatch_a_ref),
     .dispatch_slice_b_ref_o(dispatch_b_ref),
     .dispatch_slice_cmd_o(dispatch_cmd),
+    .dispatch_slice_ptr_o(dispatch_ptr),
     .dispatch_slice_first_o(dispatch_first),
     .dispatch_slice_last_o(dispatch_last),
     .dispatch_slice_bytes_o(dispatch_bytes),
-    .dispatch_regs_operand_wait_o(lanes_regs_operand_wait_o)
+    .dispatch_regs_operand_wait_o(lanes_regs_operand_wait_o),
+    .dispatch_walk_ptr_o(dispatch_walk_ptr)
   );
 
   // skew chain, slice k sees a sector k cycles after slice 0
@@ -323,6 +331,7 @@ module mpim_lanes
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dispatch_complete.a_ref = dispatch_a_ref;
+  assign dispatch_complete.ptr   = dispatch_ptr;
   assign dispatch_complete.cmd   = dispatch_cmd;
   assign dispatch_complete.first = dispatch_first;
   assign dispatch_complete.last  = dispatch_last;
@@ -410,6 +419,49 @@ module mpim_lanes
   assign lanes_seq_flags_o = flags_q;
   assign lanes_regs_active_o = active_q;
 
-  assign lanes_seq_done_ptr_o = seq_head_ptr_i;
+  // done pointer, the oldest of the sectors in the slices, the sector entering them, the
+  // dispatcher and any lookup request still presented. A position behind the head counts as the
+  // head. The pointer is delayed by the lookup latency so that the answer to a squashed lookup
+  // has arrived before an entry is reported as passed.
+  ptr_t head;
+  ptr_t done_offset;
+  cmd_ptr_t [DoneDelay-1:0] done_ptr_q;
+
+  function automatic ptr_t head_offset(cmd_ptr_t ptr, ptr_t from);
+    ptr_t offset;
+    offset = ptr_t'(ptr) - from;
+    return (offset > ptr_t'(QueueDepth)) ? '0 : offset;
+  endfunction
+
+  assign head = ptr_t'(seq_head_ptr_i);
+
+  always_comb begin
+    if (complete_valid) begin
+      done_offset = head_offset(complete_head.ptr, head);
+    end else if (dispatch_valid) begin
+      done_offset = head_offset(dispatch_ptr, head);
+    end else begin
+      done_offset = head_offset(dispatch_walk_ptr, head);
+    end
+    for (int operand = 0; operand < 2; operand++) begin
+      if (lookup_req_valid[operand]
+          && (head_offset(lookup_req_ptr[operand], head) < done_offset)) begin
+        done_offset = head_offset(lookup_req_ptr[operand], head);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_ptr_q <= '0;
+    end else begin
+      done_ptr_q[0] <= cmd_ptr_t'(head + done_offset);
+      for (int stage = 1; stage < DoneDelay; stage++) begin
+        done_ptr_q[stage] <= done_ptr_q[stage-1];
+      end
+    end
+  end
+
+  assign lanes_seq_done_ptr_o = done_ptr_q[DoneDelay-1];
 
 endmodule

@@ -39,11 +39,15 @@ module mpim_lanes_dispatch
   output slot_ref_t                dispatch_slice_a_ref_o,
   output slot_ref_t                dispatch_slice_b_ref_o,
   output cmd_idx_t                 dispatch_slice_cmd_o,
+  output cmd_ptr_t                 dispatch_slice_ptr_o,
   output logic                     dispatch_slice_first_o,
   output logic                     dispatch_slice_last_o,
   output logic      [SectorOffW:0] dispatch_slice_bytes_o,
 
-  output logic dispatch_regs_operand_wait_o
+  output logic dispatch_regs_operand_wait_o,
+
+  // walk position, every older entry has been dispatched or skipped
+  output cmd_ptr_t dispatch_walk_ptr_o
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
@@ -150,6 +154,7 @@ module mpim_lanes_dispatch
   slot_ref_t a_ref_q;
   slot_ref_t b_ref_q;
   cmd_idx_t cmd_idx_q;
+  cmd_ptr_t cmd_ptr_sent_q;
   logic first_q;
   logic last_q;
   logic operand_wait_q;
@@ -174,6 +179,7 @@ module mpim_lanes_dispatch
       a_ref_q <= lookup_a_dispatch_ref_i;
       b_ref_q <= lookup_b_dispatch_ref_i;
       cmd_idx_q <= cmd_idx_t'(cmd_idx);
+      cmd_ptr_sent_q <= cmd_ptr_q;
       first_q <= (sector_q == '0);
       last_q <= last_sector;
     end
@@ -188,6 +194,8 @@ module mpim_lanes_dispatch
   assign dispatch_slice_a_ref_o = a_ref_q;
   assign dispatch_slice_b_ref_o = b_ref_q;
   assign dispatch_slice_cmd_o = cmd_idx_q;
+  assign dispatch_slice_ptr_o = cmd_ptr_sent_q;
+  assign dispatch_walk_ptr_o = cmd_ptr_q;
   assign dispatch_slice_first_o = first_q;
   assign dispatch_slice_last_o = last_q;
   assign dispatch_regs_operand_wait_o = operand_wait_q;

@@ -30,7 +30,11 @@ module mpim_lanes_lookup
   output cmd_ptr_t    lookup_dispatch_ptr_o,
   output sector_idx_t lookup_dispatch_sector_o,
   output slot_ref_t   lookup_dispatch_ref_o,
-  input  logic        dispatch_lookup_pop_i
+  input  logic        dispatch_lookup_pop_i,
+
+  // request waiting for the operand buffer, possibly squashed
+  output logic     lookup_req_valid_o,
+  output cmd_ptr_t lookup_req_ptr_o
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
@@ -46,6 +50,13 @@ module mpim_lanes_lookup
     port_idx_t   bank;
   } lookup_tag_t;
 
+  // the fields of an entry that the walk needs, reduced before the selection
+  typedef struct packed {
+    logic wanted;
+    sector_idx_t last;
+    logic [PortW-1:0] base;
+  } walk_entry_t;
+
   function automatic cmd_ptr_t next_ptr(cmd_ptr_t ptr);
     return (ptr == cmd_ptr_t'(2 * QueueDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -54,30 +65,41 @@ module mpim_lanes_lookup
   cmd_ptr_t walk_ptr_q;
   sector_idx_t walk_sector_q;
   logic [QueueIdxW-1:0] walk_idx;
-  logic walk_run;
-  opcode_e walk_opcode;
-  logic [SectorCntW-1:0] walk_num_sectors;
-  logic walk_b_scalar;
+  walk_entry_t [QueueDepth-1:0] walk_entries;
+  walk_entry_t walk_entry;
   logic [PortW-1:0] walk_base;
   logic walk_visible;
-  logic walk_lane_op;
   logic walk_wanted;
   logic walk_last;
   lookup_tag_t walk_tag;
   slot_lookup_t walk_req;
 
+  // a command has at most 64 sectors, so the last index fits a sector index
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QueueDepth-1:0][SectorCntW-1:0] last_sector;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      logic lane_op;
+      lane_op = op_is_int(seq_cmd_table_i[entry].opcode)
+             || (FpEnable && op_is_fp(seq_cmd_table_i[entry].opcode));
+      last_sector[entry] = seq_cmd_table_i[entry].num_sectors - 1'b1;
+      walk_entries[entry].wanted = seq_cmd_table_i[entry].run && lane_op
+                                && (seq_cmd_table_i[entry].num_sectors != '0)
+                                && ((Operand == OperandA) || !seq_cmd_table_i[entry].b_scalar);
+      walk_entries[entry].last = last_sector[entry][SectorIdxW-1:0];
+      walk_entries[entry].base = (Operand == OperandA) ? seq_cmd_table_i[entry].src_a[PortW-1:0]
+                                                       : seq_cmd_table_i[entry].src_b[PortW-1:0];
+    end
+  end
+
   assign walk_idx = walk_ptr_q[QueueIdxW-1:0];
-  assign walk_run = seq_cmd_table_i[walk_idx].run;
-  assign walk_opcode = seq_cmd_table_i[walk_idx].opcode;
-  assign walk_num_sectors = seq_cmd_table_i[walk_idx].num_sectors;
-  assign walk_b_scalar = seq_cmd_table_i[walk_idx].b_scalar;
-  assign walk_base = (Operand == OperandA) ? seq_cmd_table_i[walk_idx].src_a[PortW-1:0] :
-      seq_cmd_table_i[walk_idx].src_b[PortW-1:0];
+  assign walk_entry = walk_entries[walk_idx];
+  assign walk_base = walk_entry.base;
   assign walk_visible = (walk_ptr_q != seq_tail_ptr_i);
-  assign walk_lane_op = op_is_int(walk_opcode) || (FpEnable && op_is_fp(walk_opcode));
-  assign walk_wanted = walk_run && walk_lane_op && (walk_num_sectors != '0) &&
-      ((Operand == OperandA) || !walk_b_scalar);
-  assign walk_last = ({1'b0, walk_sector_q} == walk_num_sectors - 1'b1);
+  assign walk_wanted = walk_entry.wanted;
+  assign walk_last = (walk_sector_q == walk_entry.last);
 
   always_comb begin
     walk_tag.ptr = walk_ptr_q;
@@ -235,6 +257,8 @@ module mpim_lanes_lookup
 
   assign lookup_opbuf_valid_o = req_valid_q;
   assign lookup_opbuf_req_o = req_q;
+  assign lookup_req_valid_o = req_valid_q;
+  assign lookup_req_ptr_o = req_tag_q.ptr;
 
   assign lookup_dispatch_valid_o = (found_count_q != '0);
   assign lookup_dispatch_ptr_o = found_tag_q[found_read_ptr_q].ptr;

@@ -52,7 +52,7 @@ module mpim_regs
     input  logic       host_regs_hold_event_i
 );
 
-  localparam int unsigned NumCounters = 13;
+  localparam int unsigned NumCounters = 14;
   localparam int unsigned CounterW = 64;
   localparam int unsigned CounterIdxW = 4;
   localparam int unsigned NumIrqs = 4;
@@ -65,6 +65,7 @@ module mpim_regs
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h008;
   localparam logic [ApbAddrW-1:0] AddrControl = 12'h00C;
   localparam logic [ApbAddrW-1:0] AddrCtxEnable = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrEngineReadTags = 12'h014;
   localparam logic [ApbAddrW-1:0] AddrRingBase = 12'h020;
   localparam logic [ApbAddrW-1:0] AddrRingSize = 12'h024;
   localparam logic [ApbAddrW-1:0] AddrRingProducer = 12'h028;
@@ -72,7 +73,7 @@ module mpim_regs
   localparam logic [ApbAddrW-1:0] AddrIrqStatus = 12'h030;
   localparam logic [ApbAddrW-1:0] AddrIrqEnable = 12'h034;
   localparam logic [ApbAddrW-1:0] AddrCounterFirst = 12'h040;
-  localparam logic [ApbAddrW-1:0] AddrCounterLast = 12'h0A4;
+  localparam logic [ApbAddrW-1:0] AddrCounterLast = 12'h0AC;
   localparam logic [ApbAddrW-1:0] AddrRegionFirst = 12'h400;
   localparam logic [ApbAddrW-1:0] AddrRegionLast = 12'h7FC;
 
@@ -94,7 +95,8 @@ module mpim_regs
     CountFaults = 4'd9,
     CountCancelled = 4'd10,
     CountRefused = 4'd11,
-    CountWriteErrors = 4'd12
+    CountWriteErrors = 4'd12,
+    CountHostHeldAccesses = 4'd13
   } counter_e;
 
   typedef enum logic [1:0] {
@@ -128,6 +130,7 @@ module mpim_regs
   logic mapped;
   logic write_ok;
   logic ring_size_ok;
+  logic read_tags_ok;
   logic [RegionIdxW-1:0] region_index;
   logic [1:0] region_word;
   logic [CounterIdxW-1:0] counter_index;
@@ -144,7 +147,7 @@ module mpim_regs
   always_comb begin
     mapped = hit_region || hit_counter;
     if (apb_paddr_i inside {AddrId, AddrBuild, AddrStatus, AddrControl, AddrCtxEnable,
-                            AddrRingBase, AddrRingSize, AddrRingProducer, AddrRingConsumer,
+                            AddrEngineReadTags, AddrRingBase, AddrRingSize, AddrRingProducer, AddrRingConsumer,
                             AddrIrqStatus, AddrIrqEnable}) begin
       mapped = 1'b1;
     end
@@ -152,8 +155,10 @@ module mpim_regs
   end
 
   assign ring_size_ok = (apb_pwdata_i <= ApbDataW'(MaxRingSizeLog2));
+  assign read_tags_ok = (apb_pwdata_i != '0) && (apb_pwdata_i <= ApbDataW'(VaultReadTags));
   assign write_ok = mapped && (apb_pstrb_i == 4'hF)
-                 && ((apb_paddr_i != AddrRingSize) || ring_size_ok);
+                 && ((apb_paddr_i != AddrRingSize) || ring_size_ok)
+                 && ((apb_paddr_i != AddrEngineReadTags) || read_tags_ok);
   assign write_access = access && apb_pwrite_i && write_ok;
 
   // control registers
@@ -163,6 +168,7 @@ module mpim_regs
   logic [4:0] ring_size_log2_q;
   logic [31:0] ring_consumer_q;
   logic [NumIrqs-1:0] irq_enable_q;
+  tag_limit_t read_tags_q;
   logic halt_clear_q;
   logic counter_clear;
 
@@ -173,6 +179,7 @@ module mpim_regs
       ring_size_log2_q <= RingSizeLog2Reset;
       ring_consumer_q <= '0;
       irq_enable_q <= '0;
+      read_tags_q <= tag_limit_t'(EngineReadTags);
       halt_clear_q <= 1'b0;
     end else begin
       halt_clear_q <= write_access && (apb_paddr_i == AddrControl) && apb_pwdata_i[0];
@@ -190,6 +197,9 @@ module mpim_regs
       end
       if (write_access && (apb_paddr_i == AddrIrqEnable)) begin
         irq_enable_q <= apb_pwdata_i[NumIrqs-1:0];
+      end
+      if (write_access && (apb_paddr_i == AddrEngineReadTags)) begin
+        read_tags_q <= apb_pwdata_i[TagLimitW-1:0];
       end
     end
   end
@@ -238,6 +248,7 @@ module mpim_regs
     count_event[CountCancelled] = seq_regs_cancelled_i;
     count_event[CountRefused] = host_regs_refused_i;
     count_event[CountWriteErrors] = seq_regs_write_error_i;
+    count_event[CountHostHeldAccesses] = host_regs_hold_event_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,6 +338,7 @@ module mpim_regs
           read_data[8+:CmdPtrW] = seq_regs_free_entries_i;
         end
         AddrCtxEnable: read_data[NumCtx-1:0] = ctx_enable_q;
+        AddrEngineReadTags: read_data[TagLimitW-1:0] = read_tags_q;
         AddrRingBase: read_data = ring_base_q;
         AddrRingSize: read_data[4:0] = ring_size_log2_q;
         AddrRingProducer: read_data = seq_regs_ring_producer_i;
@@ -372,11 +384,6 @@ module mpim_regs
   assign regs_seq_halt_clear_o = halt_clear_q;
   assign irq_o = irq_q;
 
-  assign regs_fetch_tag_limit_o = tag_limit_t'(EngineReadTags);
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_hold_event;
-  assign unused_hold_event = host_regs_hold_event_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign regs_fetch_tag_limit_o = read_tags_q;
 
 endmodule

@@ -1,7 +1,8 @@
 module mpim_seq_accept
   import mpim_pkg::*;
 #(
-    parameter bit FpEnable = 1'b1
+    parameter bit FpEnable = 1'b1,
+    localparam int unsigned NumOperands = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,10 +19,13 @@ module mpim_seq_accept
     output logic        [SwTagW-1:0] accept_sw_tag_o,
     output status_e                  accept_status_o,
     output operand_e                 accept_fault_operand_o,
-    output sector_idx_t              accept_fault_sector_o
+    output sector_idx_t              accept_fault_sector_o,
+
+    // operand ranges for the overlap check, last sector inclusive
+    output logic [NumOperands-1:0][SectorAddrW:0] accept_end_o,
+    output logic [NumOperands-1:0]                accept_check_o
 );
 
-  localparam int unsigned NumOperands = 3;
   localparam int unsigned ReduceWidth = 8;
   localparam int unsigned ReduceFirst = NumRegions / ReduceWidth;
 
@@ -51,6 +55,7 @@ module mpim_seq_accept
     logic invalid;
     logic unsupported;
     logic [NumOperands-1:0] check;
+    logic [NumOperands-1:0][SectorAddrW:0] ends;
   } stage_t;
 
   // descriptor stage
@@ -193,13 +198,13 @@ module mpim_seq_accept
                          && s0_length_ok && s0_align_ok);
     s0_stage.unsupported = s0_op_fp && !FpEnable;
     s0_stage.check = s0_len_zero ? '0 : s0_used;
+    s0_stage.ends = s0_end;
   end
 
   // decoded stage
   logic s1_valid_q;
   stage_t s1_stage_q;
   logic [NumOperands-1:0][SectorAddrW-1:0] s1_start_q;
-  sector_end_t [NumOperands-1:0] s1_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,7 +218,6 @@ module mpim_seq_accept
     if (s0_valid_q) begin
       s1_stage_q <= s0_stage;
       s1_start_q <= s0_start;
-      s1_end_q   <= s0_end;
     end
   end
 
@@ -233,7 +237,7 @@ module mpim_seq_accept
         holds_start = grant
                    && (s1_start_q[op] >= regions_i[region].base)
                    && (s1_start_q[op] <= regions_i[region].limit);
-        holds_end = (s1_end_q[op] <= {1'b0, regions_i[region].limit});
+        holds_end = (s1_stage_q.ends[op] <= {1'b0, regions_i[region].limit});
         s1_whole[op][region] = holds_start && holds_end;
         // a region that holds the start but not the end ends inside the operand, so the
         // distance to the sector after its limit fits in a sector index
@@ -360,5 +364,7 @@ module mpim_seq_accept
 
   assign accept_valid_o  = s3_valid_q;
   assign accept_sw_tag_o = s3_stage_q.sw_tag;
+  assign accept_end_o    = s3_stage_q.ends;
+  assign accept_check_o  = s3_stage_q.check;
 
 endmodule

@@ -123,6 +123,11 @@ module mpim_sequencer
   status_e accept_status;
   operand_e accept_fault_operand;
   sector_idx_t accept_fault_sector;
+  logic [2:0][SectorAddrW:0] accept_end;
+  // the destination check flag is not needed for the overlap
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] accept_check;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mpim_seq_accept #(
       .FpEnable(FpEnable)
@@ -139,8 +144,36 @@ module mpim_sequencer
       .accept_sw_tag_o(accept_sw_tag),
       .accept_status_o(accept_status),
       .accept_fault_operand_o(accept_fault_operand),
-      .accept_fault_sector_o(accept_fault_sector)
+      .accept_fault_sector_o(accept_fault_sector),
+      .accept_end_o(accept_end),
+      .accept_check_o(accept_check)
   );
+
+  // enter stage, one cycle for the overlap compares
+  logic enter_valid_q;
+  cmd_info_t enter_info_q;
+  logic [SwTagW-1:0] enter_sw_tag_q;
+  status_e enter_status_q;
+  operand_e enter_fault_operand_q;
+  sector_idx_t enter_fault_sector_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enter_valid_q <= 1'b0;
+    end else begin
+      enter_valid_q <= accept_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept_valid) begin
+      enter_info_q <= accept_info;
+      enter_sw_tag_q <= accept_sw_tag;
+      enter_status_q <= accept_status;
+      enter_fault_operand_q <= accept_fault_operand;
+      enter_fault_sector_q <= accept_fault_sector;
+    end
+  end
 
   // entry state
   cmd_info_t [QueueDepth-1:0] info_q;
@@ -156,11 +189,12 @@ module mpim_sequencer
   logic [QueueDepth-1:0] len_zero;
   logic [QueueDepth-1:0] write_entry;
   logic [QueueDepth-1:0] free_entry;
+  logic [QueueDepth-1:0] flushed;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
       len_zero[entry] = (info_q[entry].len == '0);
-      write_entry[entry] = accept_valid && (idx_of(tail_q) == idx_t'(entry));
+      write_entry[entry] = enter_valid_q && (idx_of(tail_q) == idx_t'(entry));
       free_entry[entry] = record_fire && (idx_of(head_q) == idx_t'(entry));
     end
   end
@@ -168,10 +202,10 @@ module mpim_sequencer
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
       if (write_entry[entry]) begin
-        info_q[entry] <= accept_info;
-        sw_tag_q[entry] <= accept_sw_tag;
-        fault_operand_q[entry] <= accept_fault_operand;
-        fault_sector_q[entry] <= accept_fault_sector;
+        info_q[entry] <= enter_info_q;
+        sw_tag_q[entry] <= enter_sw_tag_q;
+        fault_operand_q[entry] <= enter_fault_operand_q;
+        fault_sector_q[entry] <= enter_fault_sector_q;
       end
     end
   end
@@ -184,12 +218,10 @@ module mpim_sequencer
   logic [QueueDepth-1:0] read_err_after_rotated;
   logic read_err_found_q;
   idx_t read_err_found_head_q;
-  logic [QueueDepth-1:0] read_err_after_q;
   logic [QueueDepth-1:0] read_err_first_q;
-  logic [QueueDepth-1:0] read_err_younger;
   logic read_err_valid_q;
   idx_t read_err_index_q;
-  logic [QueueDepth-1:0] read_err_younger_q;
+  logic [QueueDepth-1:0] read_err_younger;
   logic read_err_apply;
 
   always_comb begin
@@ -211,7 +243,7 @@ module mpim_sequencer
     end
   end
 
-  // errors in head-relative order, and every position after the oldest one
+  // errors in head-relative order, and the oldest one
   always_comb begin
     for (int offset = 0; offset < QueueDepth; offset++) begin
       read_err_rotated[offset] = read_err_q[idx_t'(read_err_head_q+idx_t'(offset))];
@@ -226,33 +258,34 @@ module mpim_sequencer
     if (!rst_ni) begin
       read_err_found_q <= 1'b0;
       read_err_found_head_q <= '0;
-      read_err_after_q <= '0;
       read_err_first_q <= '0;
     end else begin
       read_err_found_q <= (read_err_q != '0);
       read_err_found_head_q <= read_err_head_q;
-      read_err_after_q <= read_err_after_rotated;
       read_err_first_q <= read_err_rotated & ~read_err_after_rotated;
-    end
-  end
-
-  // back to entry order
-  always_comb begin
-    read_err_younger = '0;
-    for (int offset = 0; offset < QueueDepth; offset++) begin
-      read_err_younger[idx_t'(read_err_found_head_q+idx_t'(offset))] = read_err_after_q[offset];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_err_valid_q   <= 1'b0;
-      read_err_index_q   <= '0;
-      read_err_younger_q <= '0;
+      read_err_valid_q <= 1'b0;
+      read_err_index_q <= '0;
     end else begin
-      read_err_valid_q   <= read_err_found_q;
-      read_err_index_q   <= read_err_found_head_q + encode(read_err_first_q);
-      read_err_younger_q <= read_err_younger;
+      read_err_valid_q <= read_err_found_q;
+      read_err_index_q <= read_err_found_head_q + encode(read_err_first_q);
+    end
+  end
+
+  // younger entries lie between the failing entry and the tail of this cycle. Taking the tail
+  // now rather than the head of the error cycle keeps an entry reused meanwhile out of the set.
+  always_comb begin
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      logic above;
+      logic below;
+      above = (idx_t'(entry) > read_err_index_q);
+      below = (idx_t'(entry) < idx_of(tail_q));
+      read_err_younger[entry] = (idx_of(tail_q) > read_err_index_q) ? (above && below)
+                                                                     : (above || below);
     end
   end
 
@@ -271,9 +304,9 @@ module mpim_sequencer
     end else begin
       for (int entry = 0; entry < QueueDepth; entry++) begin
         if (write_entry[entry]) begin
-          status_q[entry] <= accept_status;
-          run_q[entry] <= accept_info.run;
-          ran_q[entry] <= accept_info.run;
+          status_q[entry] <= enter_status_q;
+          run_q[entry] <= enter_info_q.run;
+          ran_q[entry] <= enter_info_q.run && (enter_info_q.len != '0);
           visible_q[entry] <= 1'b1;
           flags_q[entry] <= '0;
         end else begin
@@ -284,7 +317,7 @@ module mpim_sequencer
           // record can name the lowest failing sector over every port
           if (read_err_apply && (read_err_index_q == idx_t'(entry))) begin
             status_q[entry] <= StatusReadError;
-          end else if (read_err_apply && read_err_younger_q[entry] && visible_q[entry]) begin
+          end else if (read_err_apply && read_err_younger[entry] && visible_q[entry]) begin
             status_q[entry] <= StatusCancelled;
             run_q[entry] <= 1'b0;
           end
@@ -299,24 +332,42 @@ module mpim_sequencer
     end
   end
 
-  // data completion
+  // data completion. An entry whose run fell is drained first: its reads are back, the lanes
+  // have passed it and its slots have been flushed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       complete_q <= '0;
     end else begin
       for (int entry = 0; entry < QueueDepth; entry++) begin
         if (write_entry[entry]) begin
-          complete_q[entry] <= !accept_info.run || (accept_info.len == '0);
+          complete_q[entry] <= !enter_info_q.run || (enter_info_q.len == '0);
         end else if (free_entry[entry]) begin
           complete_q[entry] <= 1'b0;
         end else if (visible_q[entry]) begin
-          complete_q[entry] <= !ran_q[entry] || len_zero[entry]
-                            || (run_q[entry] ? wb_seq_write_done_i[entry]
-                                             : fetch_seq_src_done_i[entry]);
+          complete_q[entry] <= !ran_q[entry]
+                            || (run_q[entry] ? wb_seq_write_done_i[entry] : flushed[entry]);
         end
       end
     end
   end
+
+  // slot flush of drained entries
+  mpim_seq_drain #(
+      .QueueDepth(QueueDepth)
+  ) u_drain (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .write_entry_i(write_entry),
+      .visible_i(visible_q),
+      .ran_i(ran_q),
+      .run_i(run_q),
+      .src_done_i(fetch_seq_src_done_i),
+      .lanes_done_ptr_i(lanes_seq_done_ptr_i),
+      .flushed_o(flushed),
+      .flush_valid_o(seq_opbuf_flush_valid_o),
+      .flush_cmd_o(seq_opbuf_flush_cmd_o)
+  );
 
   // completion frontier and faults
   idx_t complete_index;
@@ -358,10 +409,11 @@ module mpim_sequencer
     end
   end
 
-  // write-release frontier. Entries that do not run are skipped: a faulting command and every
-  // command after it up to the halt clear never run, and a read error drops run of the faulting
-  // entry and all younger ones in one cycle, so a faulted entry waiting for ring room holds back
-  // only records.
+  // write-release frontier. It stops at an entry that carries a fault and is not yet drained, at
+  // a running entry with reads open or failed, and at a running entry that waits for a host
+  // access. Data-complete entries are skipped, so that a faulted entry waiting for ring room holds
+  // back only records, which is safe because every entry after a fault up to the halt clear is
+  // cancelled.
   logic [QueueDepth-1:0] blocker;
   logic [QueueDepth-1:0] blocker_q;
   ptr_t blocker_head_q;
@@ -380,8 +432,11 @@ module mpim_sequencer
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
-      blocker[entry] = visible_q[entry] && run_q[entry] && !len_zero[entry]
-                    && (!fetch_seq_src_done_i[entry] || fetch_seq_read_err_i[entry].err);
+      blocker[entry] = visible_q[entry] && !complete_q[entry]
+                    && (status_q[entry][3]
+                        || (run_q[entry] && !len_zero[entry]
+                            && (!fetch_seq_src_done_i[entry] || fetch_seq_read_err_i[entry].err
+                                || host_seq_wait_i[entry])));
     end
   end
 
@@ -532,7 +587,7 @@ module mpim_sequencer
       if (record_fire) begin
         head_q <= head_q + 1'b1;
       end
-      if (accept_valid) begin
+      if (enter_valid_q) begin
         tail_q <= tail_q + 1'b1;
       end
       if (complete_advance) begin
@@ -575,15 +630,34 @@ module mpim_sequencer
   assign seq_regs_cancelled_o = record_cancelled;
   assign seq_regs_write_error_o = record_write_error;
 
-  assign seq_src_wait_o = '0;
-  assign seq_opbuf_flush_valid_o = 1'b0;
-  assign seq_opbuf_flush_cmd_o = '0;
+  // source waits
+  sector_addr_t [QueueDepth-1:0] table_dst;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  cmd_ptr_t unused_lanes_ptr;
-  assign unused_lanes_ptr = lanes_seq_done_ptr_i;
-  logic [QueueDepth-1:0] unused_host_wait;
-  assign unused_host_wait = host_seq_wait_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      table_dst[entry] = info_q[entry].dst;
+    end
+  end
+
+  mpim_seq_overlap #(
+      .QueueDepth(QueueDepth)
+  ) u_overlap (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .accept_valid_i(accept_valid),
+      .accept_run_i(accept_info.run),
+      .accept_src_start_i({accept_info.src_b, accept_info.src_a}),
+      .accept_src_end_i({accept_end[OperandB], accept_end[OperandA]}),
+      .accept_src_check_i({accept_check[OperandB], accept_check[OperandA]}),
+      .accept_dst_start_i(accept_info.dst),
+      .accept_dst_end_i(accept_end[OperandD]),
+      .enter_valid_i(enter_valid_q),
+      .enter_index_i(idx_of(tail_q)),
+      .table_dst_i(table_dst),
+      .visible_i(visible_q),
+      .complete_i(complete_q),
+      .host_wait_i(host_seq_wait_i),
+      .src_wait_o(seq_src_wait_o)
+  );
 
 endmodule

@@ -39,10 +39,13 @@ module mpim_lanes_checker
   input logic        [1:0] lookup_dispatch_valid,
   input cmd_ptr_t    [1:0] lookup_dispatch_ptr,
   input sector_idx_t [1:0] lookup_dispatch_sector,
-  input logic        [1:0] dispatch_lookup_pop
+  input logic        [1:0] dispatch_lookup_pop,
+
+  input cmd_ptr_t dispatch_ptr,
+  input cmd_ptr_t lanes_seq_done_ptr_o
 );
 
-  localparam int unsigned BufReadLatency = 3;
+  localparam int unsigned SinceResetW = 8;
 
   function automatic cmd_ptr_t age(cmd_ptr_t ptr);
     return (ptr >= seq_head_ptr_i) ? ptr - seq_head_ptr_i :
@@ -50,7 +53,7 @@ module mpim_lanes_checker
   endfunction
 
   // answers of requests made before a reset are not expected after it
-  logic [1:0] since_reset_q;
+  logic [SinceResetW-1:0] since_reset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,7 +71,7 @@ module mpim_lanes_checker
         lanes_opbuf_lookup_o[port]
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      since_reset_q >= 2'(LookupLatency) |-> opbuf_lanes_lookup_rsp_valid_i[port] ==
+      since_reset_q >= SinceResetW'(LookupLatency) |-> opbuf_lanes_lookup_rsp_valid_i[port] ==
         $past(
         lanes_opbuf_lookup_valid_o[port] && opbuf_lanes_lookup_ready_i[port], LookupLatency
     ));
@@ -81,7 +84,7 @@ module mpim_lanes_checker
         lanes_opbuf_rd_o[reader]
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      since_reset_q == 2'(BufReadLatency) |-> opbuf_lanes_rd_valid_i[reader] ==
+      since_reset_q >= SinceResetW'(BufReadLatency) |-> opbuf_lanes_rd_valid_i[reader] ==
         $past(
         lanes_opbuf_rd_valid_o[reader] && opbuf_lanes_rd_ready_i[reader], BufReadLatency
     ));
@@ -333,6 +336,14 @@ module mpim_lanes_checker
       else $error("flags pulse without a completed sector");
     end
   end
+
+  // done pointer, within the queue and never ahead of a sector entering the slices
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    age(lanes_seq_done_ptr_o) <= cmd_ptr_t'(QueueDepth) |->
+      age(lanes_seq_done_ptr_o) <= age(seq_tail_ptr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dispatch_valid && (age(lanes_seq_done_ptr_o) <= cmd_ptr_t'(QueueDepth)) |->
+      age(dispatch_ptr) >= age(lanes_seq_done_ptr_o));
 
 endmodule
 

@@ -14,7 +14,8 @@ module mpim_regs_checker
     input logic                apb_pslverr_o,
     input logic [         3:0] irq_status_q,
     input logic [         3:0] irq_enable_q,
-    input logic                irq_o
+    input logic                irq_o,
+    input tag_limit_t          regs_fetch_tag_limit_o
 );
 
   // master side of the protocol
@@ -45,6 +46,10 @@ module mpim_regs_checker
 
   assert property (@(posedge clk_i) !rst_ni |-> !apb_pready_o);
 
+  // engine read-tag limit
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (regs_fetch_tag_limit_o != '0) && (regs_fetch_tag_limit_o <= tag_limit_t'(VaultReadTags)));
+
 endmodule
 
 bind mpim_regs mpim_regs_checker u_mpim_regs_checker (
@@ -60,5 +65,6 @@ bind mpim_regs mpim_regs_checker u_mpim_regs_checker (
     .apb_pslverr_o(apb_pslverr_o),
     .irq_status_q(irq_status_q),
     .irq_enable_q(irq_enable_q),
-    .irq_o(irq_o)
+    .irq_o(irq_o),
+    .regs_fetch_tag_limit_o(regs_fetch_tag_limit_o)
 );

@@ -5,7 +5,8 @@ module mpim_sequencer_checker
     parameter int unsigned QueueDepth = DefQueueDepth,
     localparam int unsigned PtrW = $clog2(QueueDepth) + 1,
     localparam int unsigned CountW = $clog2(QueueDepth + 1),
-    localparam int unsigned PortW = $clog2(NumPorts)
+    localparam int unsigned PortW = $clog2(NumPorts),
+    localparam int unsigned IdxW = $clog2(QueueDepth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,7 +26,15 @@ module mpim_sequencer_checker
     input logic        [QueueDepth-1:0] write_entry,
     input logic        [      SeqW-1:0] producer,
     input logic        [  NumPorts-1:0] seq_vp_rec_valid_o,
-    input record_req_t                  seq_vp_rec_o
+    input record_req_t                  seq_vp_rec_o,
+
+    input cmd_info_t [QueueDepth-1:0] info_q,
+    input logic      [QueueDepth-1:0] complete_q,
+    input logic      [QueueDepth-1:0] seq_src_wait_o,
+    input logic                       seq_opbuf_flush_valid_o,
+    input cmd_idx_t                   seq_opbuf_flush_cmd_o,
+    input logic      [QueueDepth-1:0] fetch_seq_src_done_i,
+    input cmd_ptr_t                   lanes_seq_done_ptr_i
 );
 
   function automatic logic [PtrW-1:0] distance(logic [PtrW-1:0] from, logic [PtrW-1:0] to);
@@ -89,6 +98,102 @@ module mpim_sequencer_checker
     ));
   end
 
+  // an entry is visible no earlier than the third cycle after its handshake, which leaves the
+  // host port two cycles to compute its wait
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(pushed_q) - accepted_q - SeqW'(accept_valid) <= SeqW'(QueueDepth));
+
+  // source waits, recomputed from the command table
+  typedef logic [SectorAddrW:0] sector_end_t;
+
+  function automatic logic meets(sector_addr_t first, logic [SectorCntW-1:0] first_sectors,
+                                 sector_addr_t second, logic [SectorCntW-1:0] second_sectors);
+    sector_end_t first_end;
+    sector_end_t second_end;
+    first_end  = {1'b0, first} + sector_end_t'(first_sectors) - 1'b1;
+    second_end = {1'b0, second} + sector_end_t'(second_sectors) - 1'b1;
+    return (first_sectors != '0) && (second_sectors != '0)
+        && ({1'b0, first} <= second_end) && ({1'b0, second} <= first_end);
+  endfunction
+
+  function automatic logic [IdxW-1:0] offset(int entry);
+    return IdxW'(entry) - head_q[IdxW-1:0];
+  endfunction
+
+  logic [QueueDepth-1:0] writer_wait;
+
+  always_comb begin
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      writer_wait[entry] = 1'b0;
+      for (int older = 0; older < QueueDepth; older++) begin
+        logic hit;
+        hit = (op_reads_a(info_q[entry].opcode)
+               && meets(info_q[older].dst, info_q[older].num_sectors,
+                        info_q[entry].src_a, info_q[entry].num_sectors))
+           || (op_reads_b_vector(info_q[entry].opcode, info_q[entry].b_scalar)
+               && meets(info_q[older].dst, info_q[older].num_sectors,
+                        info_q[entry].src_b, info_q[entry].num_sectors));
+        if (visible_q[older] && !complete_q[older] && (offset(older) < offset(entry)) && hit) begin
+          writer_wait[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_src_wait
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visible_q[entry] && run_q[entry] && writer_wait[entry] |-> seq_src_wait_o[entry]);
+  end
+
+  // slot flushes
+  logic [QueueDepth-1:0] settled_run_q;
+  logic [QueueDepth-1:0] owed_q;
+  logic [QueueDepth-1:0] flushed_q;
+  logic [QueueDepth-1:0] lanes_passed;
+  logic [IdxW-1:0] flush_index;
+  logic [PtrW-1:0] lanes_offset;
+
+  assign flush_index = seq_opbuf_flush_cmd_o[IdxW-1:0];
+  assign lanes_offset = PtrW'(lanes_seq_done_ptr_i) - head_q;
+
+  always_comb begin
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      lanes_passed[entry] = (lanes_offset <= PtrW'(QueueDepth))
+                         && ({1'b0, offset(entry)} < lanes_offset);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_run_q <= '0;
+      owed_q <= '0;
+      flushed_q <= '0;
+    end else begin
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        settled_run_q[entry] <= run_q[entry] && visible_q[entry] && !write_entry[entry];
+        if (write_entry[entry]) begin
+          owed_q[entry] <= 1'b0;
+          flushed_q[entry] <= 1'b0;
+        end else if (seq_opbuf_flush_valid_o && (flush_index == IdxW'(entry))) begin
+          owed_q[entry] <= 1'b0;
+          flushed_q[entry] <= 1'b1;
+        end else if (settled_run_q[entry] && !run_q[entry] && (info_q[entry].len != '0)) begin
+          owed_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_opbuf_flush_valid_o |-> owed_q[flush_index] && !flushed_q[flush_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_opbuf_flush_valid_o |-> fetch_seq_src_done_i[flush_index] && lanes_passed[flush_index]);
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_flush
+    assert property (@(posedge clk_i) disable iff (!rst_ni) write_entry[entry] |-> !owed_q[entry]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visible_q[entry] && complete_q[entry] |-> !owed_q[entry]);
+  end
+
   // records, in order and held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(seq_vp_rec_valid_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -122,7 +227,7 @@ bind mpim_sequencer mpim_sequencer_checker #(
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .push(push),
-    .accept_valid(accept_valid),
+    .accept_valid(enter_valid_q),
     .record_fire(record_fire),
     .record_posted(record_posted),
     .head_q(head_q),
@@ -136,5 +241,12 @@ bind mpim_sequencer mpim_sequencer_checker #(
     .write_entry(write_entry),
     .producer(producer),
     .seq_vp_rec_valid_o(seq_vp_rec_valid_o),
-    .seq_vp_rec_o(seq_vp_rec_o)
+    .seq_vp_rec_o(seq_vp_rec_o),
+    .info_q(info_q),
+    .complete_q(complete_q),
+    .seq_src_wait_o(seq_src_wait_o),
+    .seq_opbuf_flush_valid_o(seq_opbuf_flush_valid_o),
+    .seq_opbuf_flush_cmd_o(seq_opbuf_flush_cmd_o),
+    .fetch_seq_src_done_i(fetch_seq_src_done_i),
+    .lanes_seq_done_ptr_i(lanes_seq_done_ptr_i)
 );

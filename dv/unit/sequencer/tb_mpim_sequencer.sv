@@ -7,7 +7,7 @@ module tb_mpim_sequencer;
 
   localparam int unsigned IdxW = $clog2(QueueDepth);
   localparam int unsigned PtrW = IdxW + 1;
-  localparam int unsigned NumGroups = 12;
+  localparam int unsigned NumGroups = 14;
   localparam int unsigned PhaseTimeout = 200000;
 
   typedef enum int {
@@ -22,7 +22,9 @@ module tb_mpim_sequencer;
     CheckCancel,
     CheckHalt,
     CheckEvents,
-    CheckProgress
+    CheckProgress,
+    CheckSrcWait,
+    CheckFlush
   } check_e;
 
   string group_name[NumGroups] = '{
@@ -37,7 +39,9 @@ module tb_mpim_sequencer;
       "cancel",
       "halt",
       "events",
-      "progress"
+      "progress",
+      "source wait",
+      "flush"
   };
   int passed[NumGroups];
   int failed[NumGroups];
@@ -91,6 +95,11 @@ module tb_mpim_sequencer;
   logic [NumPorts-1:0] rec_ready;
   logic [NumPorts-1:0] rec_done_valid;
   record_rsp_t [NumPorts-1:0] rec_done;
+  logic [QueueDepth-1:0] src_wait;
+  logic flush_valid;
+  cmd_idx_t flush_cmd;
+  cmd_ptr_t lanes_done_ptr;
+  logic [QueueDepth-1:0] host_wait;
 
   mpim_sequencer #(
       .NumPorts  (NumPorts),
@@ -133,7 +142,12 @@ module tb_mpim_sequencer;
       .seq_vp_rec_o(rec),
       .vp_seq_rec_ready_i(rec_ready),
       .vp_seq_rec_done_valid_i(rec_done_valid),
-      .vp_seq_rec_done_i(rec_done)
+      .vp_seq_rec_done_i(rec_done),
+      .seq_src_wait_o(src_wait),
+      .seq_opbuf_flush_valid_o(flush_valid),
+      .seq_opbuf_flush_cmd_o(flush_cmd),
+      .lanes_seq_done_ptr_i(lanes_done_ptr),
+      .host_seq_wait_i(host_wait)
   );
 
   initial clk = 1'b0;
@@ -198,6 +212,9 @@ module tb_mpim_sequencer;
   int knob_read_err_pct;
   bit knob_err_align;
   bit knob_pushing;
+  int knob_host_wait_pct;
+  int knob_host_wait_len;
+  int knob_lanes_pct;
 
   function automatic int rand_range(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -476,6 +493,14 @@ module tb_mpim_sequencer;
   int flags_queue[$];
   int tb_tail;
   int tb_head;
+  bit flushed[QueueDepth];
+  int host_wait_until[QueueDepth];
+  int lanes_ptr;
+  int count_flushes;
+  int count_src_wait_cycles;
+  int count_src_wait_entries;
+  int count_host_waits;
+  int count_drains;
 
   typedef struct {
     int port;
@@ -511,10 +536,48 @@ module tb_mpim_sequencer;
     tb_tail = 0;
     tb_head = 0;
     ring_consumer = '0;
+    lanes_ptr = 0;
+    host_wait = '0;
     for (int e = 0; e < QueueDepth; e++) begin
       entry_new[e] = 1'b0;
+      flushed[e] = 1'b0;
+      host_wait_until[e] = 0;
     end
   endtask
+
+  // sector ranges of the model commands
+  function automatic bit ranges_meet(logic [63:0] first_addr, int first_sectors,
+                                     logic [63:0] second_addr, int second_sectors);
+    longint first_start;
+    longint second_start;
+    if (first_sectors == 0 || second_sectors == 0) return 1'b0;
+    first_start  = longint'(first_addr[AddrW-1:8]);
+    second_start = longint'(second_addr[AddrW-1:8]);
+    return first_start <= second_start + second_sectors - 1
+        && second_start <= first_start + first_sectors - 1;
+  endfunction
+
+  // does the destination of older reach a source of younger
+  function automatic bit writer_overlaps(descriptor_t older, descriptor_t younger);
+    int older_sectors;
+    int younger_sectors;
+    older_sectors = sector_count(older);
+    younger_sectors = sector_count(younger);
+    for (int o = 0; o < 2; o++) begin
+      if (uses(younger, operand_e'(o)) && ranges_meet(
+              older.dst_addr, older_sectors, operand_addr(younger, operand_e'(o)), younger_sectors
+          )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit lanes_passed(int head, int e);
+    int lanes_dist;
+    lanes_dist = ptr_dist(head, lanes_ptr);
+    return lanes_dist <= QueueDepth && ((e - head) & (QueueDepth - 1)) < lanes_dist;
+  endfunction
 
   // one cycle of the environment, run at the falling edge
   bit clear_request;
@@ -543,6 +606,7 @@ module tb_mpim_sequencer;
       read_err[e] = '0;
       write_done[e] = 1'b0;
       write_err[e] = '0;
+      flushed[e] = 1'b0;
       fetch_err_at[e] = -1;
       if (!cmd_table[e].run || cmd_table[e].len == 0) begin
         fetch_done_at[e] = cycle + rand_range(0, 3);
@@ -586,6 +650,42 @@ module tb_mpim_sequencer;
     end
     tb_head = head_now;
 
+    // slot flushes, owed once by every entry that ran and was stopped
+    if (flush_valid) begin
+      int e;
+      e = int'(flush_cmd) % QueueDepth;
+      count_flushes++;
+      check(CheckFlush, entry_new[e] && entry_ran[e] && cmd_table[e].len != 0 && !cmd_table[e].run,
+            $sformatf("flush of entry %0d that owes none", e));
+      check(CheckFlush, !flushed[e], $sformatf("second flush of seq %0d", entry_seq[e]));
+      check(CheckFlush, src_done[e], $sformatf("flush of seq %0d with reads open", entry_seq[e]));
+      check(CheckFlush, lanes_passed(head_now, e), $sformatf(
+            "flush of seq %0d before the lanes passed it", entry_seq[e]));
+      flushed[e] = 1'b1;
+    end
+
+    // source waits against the model ranges of older commands that are not data-complete
+    for (int e = 0; e < QueueDepth; e++) begin
+      bit expected;
+      int age;
+      if (!entry_new[e] || !cmd_table[e].run) continue;
+      age = (e - head_now) & (QueueDepth - 1);
+      expected = host_wait[e];
+      for (int k = 0; k < age; k++) begin
+        int older;
+        older = (head_now + k) % QueueDepth;
+        if (entry_new[older] && !data_complete[older] && writer_overlaps(
+                commands[entry_seq[older]].desc, commands[entry_seq[e]].desc
+            )) begin
+          expected = 1'b1;
+        end
+      end
+      check(CheckSrcWait, src_wait[e] == expected, $sformatf(
+            "seq %0d source wait %0b, expected %0b", entry_seq[e], src_wait[e], expected));
+      if (src_wait[e]) count_src_wait_cycles++;
+      if (src_wait[e] && !host_wait[e] && !src_done[e]) count_src_wait_entries++;
+    end
+
     // free entries and ready
     check(CheckFree, int'(free_entries) == QueueDepth - (pushed - fired), $sformatf(
           "free %0d, expected %0d", free_entries, QueueDepth - (pushed - fired)));
@@ -608,13 +708,17 @@ module tb_mpim_sequencer;
       if (cmd_table[e].run && cmd_table[e].len != 0) begin
         check(CheckRelease, src_done[e] && !read_err[e].err, $sformatf(
               "release passed seq %0d with reads open", s));
+        check(CheckRelease, !host_wait[e], $sformatf(
+              "release passed seq %0d with a host wait", s));
       end
+      check(CheckRelease, data_complete[e] || !commands[s].status[3], $sformatf(
+            "release passed seq %0d, faulting and not drained", s));
     end
 
     // data completion against what fetch and writeback reported
     for (int e = 0; e < QueueDepth; e++) begin
       if (entry_new[e] && data_complete[e] && entry_ran[e] && cmd_table[e].len != 0) begin
-        check(CheckComplete, cmd_table[e].run ? write_done[e] : (src_done[e] || write_done[e]),
+        check(CheckComplete, cmd_table[e].run ? write_done[e] : (src_done[e] && flushed[e]),
               $sformatf("seq %0d data complete early", entry_seq[e]));
       end
     end
@@ -622,6 +726,11 @@ module tb_mpim_sequencer;
     // fetch
     for (int e = 0; e < QueueDepth; e++) begin
       if (!entry_new[e]) continue;
+      // a waiting entry issues no read, so its reads and errors move out
+      if (src_wait[e] && cmd_table[e].run && !src_done[e]) begin
+        fetch_done_at[e]++;
+        if (fetch_err_at[e] >= 0 && !read_err[e].err) fetch_err_at[e]++;
+      end
       if (fetch_err_at[e] >= 0 && cycle >= fetch_err_at[e] && !read_err[e].err) begin
         read_err[e].err = 1'b1;
         read_err[e].operand = commands[entry_seq[e]].read_err_operand;
@@ -736,6 +845,10 @@ module tb_mpim_sequencer;
                                      StatusUnsupported, StatusRegionFault}),
               $sformatf("seq %0d record before reads", fired));
       end
+      if (entry_ran[e] && cmd_table[e].len != 0 && !cmd_table[e].run) begin
+        check(CheckFlush, flushed[e], $sformatf("seq %0d retired without a flush", fired));
+        count_drains++;
+      end
       check(CheckCancel, c.status inside {StatusOk, StatusWriteError} || !c.written, $sformatf(
             "seq %0d with status %s was written", fired, c.status.name()));
       status_seen[c.status]++;
@@ -800,6 +913,21 @@ module tb_mpim_sequencer;
       clear_request = 1'b0;
     end
 
+    // lanes progress
+    if (chance(knob_lanes_pct)) begin
+      if (ptr_dist(head_now, lanes_ptr) > ptr_dist(head_now, tail_now)) begin
+        lanes_ptr = head_now;
+      end else if (lanes_ptr != tail_now) begin
+        lanes_ptr = (lanes_ptr + 1) % (2 * QueueDepth);
+      end
+    end
+    lanes_done_ptr = cmd_ptr_t'(lanes_ptr);
+
+    // host waits, from the second cycle after the handshake
+    for (int e = 0; e < QueueDepth; e++) begin
+      host_wait[e] = (cycle < host_wait_until[e]);
+    end
+
     // descriptors
     desc_valid = 1'b0;
     if (knob_pushing && !clear_request && !halt_clear && desc_ready && chance(knob_push_pct)) begin
@@ -807,6 +935,10 @@ module tb_mpim_sequencer;
       c = random_command(knob_error_pct, knob_write_err_pct, knob_read_err_pct);
       model_accept(c);
       commands.push_back(c);
+      if (chance(knob_host_wait_pct)) begin
+        host_wait_until[pushed%QueueDepth] = cycle + 1 + rand_range(1, knob_host_wait_len);
+        count_host_waits++;
+      end
       desc_valid = 1'b1;
       desc = c.desc;
       pushed++;
@@ -877,6 +1009,9 @@ module tb_mpim_sequencer;
     knob_consume_pct = consume_pct;
     knob_write_err_pct = error_pct;
     knob_read_err_pct = error_pct;
+    knob_host_wait_pct = 15;
+    knob_host_wait_len = 60;
+    knob_lanes_pct = 50;
   endtask
 
   task automatic apply_reset();
@@ -885,6 +1020,7 @@ module tb_mpim_sequencer;
     desc_valid = 1'b0;
     halt_clear = 1'b0;
     flags_valid = 1'b0;
+    lanes_done_ptr = '0;
     rec_done_valid = '0;
     src_done = '0;
     read_err = '0;
@@ -934,6 +1070,22 @@ module tb_mpim_sequencer;
     knob_pushing = 1'b1;
     run_cycles(3000);
     drain("full queue");
+
+    // queue entries reused many times over while older writers hold younger readers
+    set_knobs(100, 90, 5, 30, 120, 0, 80);
+    knob_host_wait_pct = 0;
+    knob_pushing = 1'b1;
+    run_cycles(4000);
+    drain("reuse");
+
+    // long host waits and slow lanes
+    set_knobs(70, 80, 10, 40, 30, 0, 50);
+    knob_host_wait_pct = 50;
+    knob_host_wait_len = 300;
+    knob_lanes_pct = 10;
+    knob_pushing = 1'b1;
+    run_cycles(3000);
+    drain("host waits");
 
     // faults, cancels and halt clears
     for (int round = 0; round < 40; round++) begin
@@ -1021,6 +1173,9 @@ module tb_mpim_sequencer;
     end
     $display("region faults past the start %0d", partial_region_faults);
     $display("most records outstanding %0d", max_outstanding);
+    $display("slot flushes %0d, drained records %0d", count_flushes, count_drains);
+    $display("host waits %0d, cycles with a source wait %0d, of them on an older writer %0d",
+             count_host_waits, count_src_wait_cycles, count_src_wait_entries);
     for (int g = 0; g < NumGroups; g++) begin
       $display("%-14s %0d passed, %0d failed", group_name[g], passed[g], failed[g]);
     end
