@@ -1091,6 +1091,8 @@ module tb_mpim_sequencer;
     for (int round = 0; round < 40; round++) begin
       ctx_enable = 16'($urandom) | 16'h0001;
       set_knobs(40, 70, 30, 60, 40, 20, 60);
+      // slow lanes, so that drained entries wait for them
+      if (round % 3 == 0) knob_lanes_pct = 2;
       knob_pushing = 1'b1;
       run_cycles(rand_range(50, 400));
       if (chance(50)) begin
@@ -1119,6 +1121,7 @@ module tb_mpim_sequencer;
       knob_read_err_pct = (round % 2 == 0) ? 1 : 0;
       knob_err_align = (round >= 6);
       if (knob_err_align) knob_read_err_pct = 6;
+      if (round % 2 == 1) knob_lanes_pct = 2;
       knob_pushing = 1'b1;
       run_cycles(rand_range(300, 1500));
       drain($sformatf("read errors %0d", round));
