@@ -1130,6 +1130,18 @@ module tb_mpim_sequencer;
 
     knob_err_align = 1'b0;
 
+    // frequent read errors behind a full queue, so that many running entries are drained
+    for (int round = 0; round < 8; round++) begin
+      set_knobs(100, 70, 30, 80, 40, 0, 60);
+      knob_write_err_pct = 0;
+      knob_read_err_pct = 12;
+      if (round % 2 == 1) knob_lanes_pct = 2;
+      knob_pushing = 1'b1;
+      run_cycles(rand_range(300, 1000));
+      drain($sformatf("drains %0d", round));
+      if (model_cancel) clear_halt();
+    end
+
     // ring full and slow consumer
     ring_size_log2 = 5'd2;
     ctx_enable = 16'hFFFF;
