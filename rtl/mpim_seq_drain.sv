@@ -20,9 +20,9 @@ module mpim_seq_drain
     input cmd_ptr_t                  lanes_done_ptr_i,
 
     // slot flush, one entry per pulse
-    output logic [QueueDepth-1:0] flushed_o,
-    output logic                  flush_valid_o,
-    output cmd_idx_t              flush_cmd_o
+    output logic     [QueueDepth-1:0] flushed_o,
+    output logic                      flush_valid_o,
+    output cmd_idx_t                  flush_cmd_o
 );
 
   typedef logic [IdxW-1:0] idx_t;
@@ -39,8 +39,7 @@ module mpim_seq_drain
     for (int entry = 0; entry < QueueDepth; entry++) begin
       idx_t offset;
       offset = idx_t'(entry) - head_i[IdxW-1:0];
-      lanes_passed[entry] = (lanes_offset <= PtrW'(QueueDepth))
-                         && ({1'b0, offset} < lanes_offset);
+      lanes_passed[entry] = (lanes_offset <= PtrW'(QueueDepth)) && ({1'b0, offset} < lanes_offset);
     end
   end
 

@@ -9,13 +9,13 @@ module mpim_seq_overlap
     input logic rst_ni,
 
     // command leaving the accept pipeline
-    input logic                                   accept_valid_i,
-    input logic                                   accept_run_i,
-    input sector_addr_t [NumSources-1:0]          accept_src_start_i,
+    input logic                                         accept_valid_i,
+    input logic                                         accept_run_i,
+    input sector_addr_t [NumSources-1:0]                accept_src_start_i,
     input logic         [NumSources-1:0][SectorAddrW:0] accept_src_end_i,
-    input logic         [NumSources-1:0]          accept_src_check_i,
-    input sector_addr_t                           accept_dst_start_i,
-    input logic                         [SectorAddrW:0] accept_dst_end_i,
+    input logic         [NumSources-1:0]                accept_src_check_i,
+    input sector_addr_t                                 accept_dst_start_i,
+    input logic         [ SectorAddrW:0]                accept_dst_end_i,
 
     // the same command one cycle later, as it enters the queue
     input logic            enter_valid_i,

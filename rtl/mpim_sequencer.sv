@@ -284,8 +284,8 @@ module mpim_sequencer
       logic below;
       above = (idx_t'(entry) > read_err_index_q);
       below = (idx_t'(entry) < idx_of(tail_q));
-      read_err_younger[entry] = (idx_of(tail_q) > read_err_index_q) ? (above && below)
-                                                                     : (above || below);
+      read_err_younger[entry] = (idx_of(tail_q) > read_err_index_q) ?
+          (above && below) : (above || below);
     end
   end
 

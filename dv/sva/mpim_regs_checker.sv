@@ -4,18 +4,18 @@ module mpim_regs_checker
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [ApbAddrW-1:0] apb_paddr_i,
-    input logic                apb_psel_i,
-    input logic                apb_penable_i,
-    input logic                apb_pwrite_i,
-    input logic [ApbDataW-1:0] apb_pwdata_i,
-    input logic [         3:0] apb_pstrb_i,
-    input logic                apb_pready_o,
-    input logic                apb_pslverr_o,
-    input logic [         3:0] irq_status_q,
-    input logic [         3:0] irq_enable_q,
-    input logic                irq_o,
-    input tag_limit_t          regs_fetch_tag_limit_o
+    input logic       [ApbAddrW-1:0] apb_paddr_i,
+    input logic                      apb_psel_i,
+    input logic                      apb_penable_i,
+    input logic                      apb_pwrite_i,
+    input logic       [ApbDataW-1:0] apb_pwdata_i,
+    input logic       [         3:0] apb_pstrb_i,
+    input logic                      apb_pready_o,
+    input logic                      apb_pslverr_o,
+    input logic       [         3:0] irq_status_q,
+    input logic       [         3:0] irq_enable_q,
+    input logic                      irq_o,
+    input tag_limit_t                regs_fetch_tag_limit_o
 );
 
   // master side of the protocol

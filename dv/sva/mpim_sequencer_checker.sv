@@ -100,8 +100,9 @@ module mpim_sequencer_checker
 
   // an entry is visible no earlier than the third cycle after its handshake, which leaves the
   // host port two cycles to compute its wait
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(pushed_q) - accepted_q - SeqW'(accept_valid) <= SeqW'(QueueDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      pushed_q
+  ) - accepted_q - SeqW'(accept_valid) <= SeqW'(QueueDepth));
 
   // source waits, recomputed from the command table
   typedef logic [SectorAddrW:0] sector_end_t;
@@ -127,12 +128,21 @@ module mpim_sequencer_checker
       writer_wait[entry] = 1'b0;
       for (int older = 0; older < QueueDepth; older++) begin
         logic hit;
-        hit = (op_reads_a(info_q[entry].opcode)
-               && meets(info_q[older].dst, info_q[older].num_sectors,
-                        info_q[entry].src_a, info_q[entry].num_sectors))
-           || (op_reads_b_vector(info_q[entry].opcode, info_q[entry].b_scalar)
-               && meets(info_q[older].dst, info_q[older].num_sectors,
-                        info_q[entry].src_b, info_q[entry].num_sectors));
+        hit = (op_reads_a(
+          info_q[entry].opcode
+        ) && meets(
+          info_q[older].dst,
+          info_q[older].num_sectors,
+          info_q[entry].src_a,
+          info_q[entry].num_sectors
+        )) || (op_reads_b_vector(
+          info_q[entry].opcode, info_q[entry].b_scalar
+        ) && meets(
+          info_q[older].dst,
+          info_q[older].num_sectors,
+          info_q[entry].src_b,
+          info_q[entry].num_sectors
+        ));
         if (visible_q[older] && !complete_q[older] && (offset(older) < offset(entry)) && hit) begin
           writer_wait[entry] = 1'b1;
         end
@@ -153,13 +163,13 @@ module mpim_sequencer_checker
   logic [IdxW-1:0] flush_index;
   logic [PtrW-1:0] lanes_offset;
 
-  assign flush_index = seq_opbuf_flush_cmd_o[IdxW-1:0];
+  assign flush_index  = seq_opbuf_flush_cmd_o[IdxW-1:0];
   assign lanes_offset = PtrW'(lanes_seq_done_ptr_i) - head_q;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
-      lanes_passed[entry] = (lanes_offset <= PtrW'(QueueDepth))
-                         && ({1'b0, offset(entry)} < lanes_offset);
+      lanes_passed[entry] = (lanes_offset <= PtrW'(QueueDepth)) &&
+          ({1'b0, offset(entry)} < lanes_offset);
     end
   end
 
