@@ -64,13 +64,12 @@ module mpim_wb_sender
   localparam int unsigned WriteTrack = 32;
   localparam int unsigned LastBeat = BeatsPerSector - 1;
 
-  // A burst is offered on AW once all eight of its buffer reads are granted,
-  // and for a read latency past eight beats also that many cycles later, so
-  // every beat is in the W buffer before W needs it. Back to back, the next
-  // sector's reads must all be granted while the current burst still holds
-  // its beats, which needs the eight beats of one sector, two for the credit
-  // and AW registers, the extra delay, and two beats of slack for reads that
-  // lose their sub-bank to fills and lane accesses.
+  // AW waits until all eight buffer reads of its sector are granted, so W
+  // never waits for a beat. Bursts leave back to back only if the next
+  // sector's reads are all granted while the current one still holds its
+  // beats, which takes ten beats of buffer, and two more let reads lose their
+  // sub-bank to fills and lane accesses. A read latency past eight cycles
+  // delays AW, and grows the buffer, by the excess.
   localparam int unsigned GrantDelay = (BufReadLatency > BeatsPerSector)
                                        ? BufReadLatency - BeatsPerSector : 0;
   localparam int unsigned RefusalSlack = 2;
