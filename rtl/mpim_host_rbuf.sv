@@ -23,13 +23,18 @@ module mpim_host_rbuf
   input  logic             issue_link_i,
   input  logic [SlotW-1:0] issue_prev_slot_i,
 
-  // host read bursts in acceptance order
+  // host read bursts in acceptance order, started by their first piece
   output logic               burst_free_o,
+  output logic [ BurstW-1:0] burst_alloc_idx_o,
   input  logic               burst_alloc_i,
   input  logic [HostIdW-1:0] burst_id_i,
   input  logic               burst_err_i,
   input  logic [        7:0] burst_beats_m1_i,
-  input  logic [  SlotW-1:0] burst_head_slot_i,
+  input  logic               burst_start_i,
+  input  logic [ BurstW-1:0] burst_start_idx_i,
+  input  logic [  SlotW-1:0] burst_start_slot_i,
+  output logic               burst_release_o,
+  output logic [ BurstW-1:0] burst_release_idx_o,
 
   // piece data from the vault ports
   input  logic         [NumPorts-1:0] vp_host_r_valid_i,
@@ -66,6 +71,7 @@ module mpim_host_rbuf
 
   // burst table
   logic [Bursts-1:0] burst_err_q;
+  logic [Bursts-1:0] burst_started_q;
   logic [Bursts-1:0][7:0] burst_beats_m1_q;
   slot_t [Bursts-1:0] burst_head_q;
   logic [Bursts-1:0] burst_head;
@@ -79,12 +85,18 @@ module mpim_host_rbuf
   beat_idx_t [NumPorts-1:0] in_beat;
   logic [NumBanks-1:0][NumPorts-1:0] bank_req;
   logic [NumBanks-1:0][NumPorts-1:0] bank_grant;
+  /* verilator lint_off UNUSED */
+  // the one-hot grant selects the data, the index only the slot
   logic [NumBanks-1:0][PortW-1:0] bank_grant_port;
+  /* verilator lint_on UNUSED */
   logic [NumBanks-1:0] wr_valid;
   slot_t [NumBanks-1:0] wr_slot;
   beat_idx_t [NumBanks-1:0] wr_beat;
   beat_data_t [NumBanks-1:0] wr_data;
   logic [NumBanks-1:0] wr_err;
+  logic [NumBanks-1:0] ram_wr_valid_q;
+  row_t [NumBanks-1:0] ram_wr_row_q;
+  beat_data_t [NumBanks-1:0] ram_wr_data_q;
   logic [Slots-1:0] slot_fill;
 
   // next host beat, registered so that the cut-through path starts from flops
@@ -211,10 +223,21 @@ module mpim_host_rbuf
       .grant_valid_o(wr_valid[bank])
     );
 
-    assign wr_slot[bank] = in_slot[bank_grant_port[bank]];
-    assign wr_beat[bank] = in_beat[bank_grant_port[bank]];
-    assign wr_data[bank] = vp_host_r_i[bank_grant_port[bank]].data;
-    assign wr_err[bank]  = vp_host_r_i[bank_grant_port[bank]].err;
+    // and-or selects on the one-hot grant, so no index is decoded on the data path
+    always_comb begin
+      wr_slot[bank] = '0;
+      wr_beat[bank] = '0;
+      wr_data[bank] = '0;
+      wr_err[bank]  = 1'b0;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (bank_grant[bank][port]) begin
+          wr_slot[bank] = wr_slot[bank] | in_slot[port];
+          wr_beat[bank] = wr_beat[bank] | in_beat[port];
+          wr_data[bank] = wr_data[bank] | vp_host_r_i[port].data;
+          wr_err[bank]  = wr_err[bank] | vp_host_r_i[port].err;
+        end
+      end
+    end
   end
 
   // a port is stalled only by a bank conflict, never by waiting host data
@@ -258,11 +281,32 @@ module mpim_host_rbuf
     .id_o(burst_id)
   );
 
+  assign burst_alloc_idx_o = burst_alloc_idx;
+  assign burst_release_o = burst_release;
+  assign burst_release_idx_o = burst_release_idx;
+
   always_ff @(posedge clk_i) begin
     if (burst_alloc_i) begin
       burst_err_q[burst_alloc_idx] <= burst_err_i;
       burst_beats_m1_q[burst_alloc_idx] <= burst_beats_m1_i;
-      burst_head_q[burst_alloc_idx] <= burst_head_slot_i;
+    end
+    if (burst_start_i) begin
+      burst_head_q[burst_start_idx_i] <= burst_start_slot_i;
+    end
+  end
+
+  // an error burst has no pieces and is started when it is accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_started_q <= '0;
+    end else begin
+      for (int burst = 0; burst < Bursts; burst++) begin
+        if (burst_alloc_i && (burst_alloc_idx == BurstW'(burst))) begin
+          burst_started_q[burst] <= burst_err_i;
+        end else if (burst_start_i && (burst_start_idx_i == BurstW'(burst))) begin
+          burst_started_q[burst] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -271,9 +315,10 @@ module mpim_host_rbuf
 
   always_comb begin
     for (int burst = 0; burst < Bursts; burst++) begin
-      cand_ready[burst] = burst_head[burst] && !tgt_burst_mask[burst] &&
+      cand_ready[burst] = burst_head[burst] && burst_started_q[burst] && !tgt_burst_mask[burst] &&
           (burst_err_q[burst] || (slot_count_q[burst_head_q[burst]] >= BeatCntW'(2)));
-      cand_wait[burst] = burst_head[burst] && !tgt_burst_mask[burst] && !burst_err_q[burst];
+      cand_wait[burst] = burst_head[burst] && burst_started_q[burst] && !tgt_burst_mask[burst] &&
+          !burst_err_q[burst];
     end
   end
 
@@ -319,8 +364,8 @@ module mpim_host_rbuf
   assign launch_zero = tgt_valid_q && tgt_err_q && !ram_pending_q;
 
   assign launch_ram = tgt_valid_q && !tgt_err_q && tgt_next_ok &&
-      (tgt_count >= BeatCntW'({tgt_beat_q, 1'b1}) + 1'b1) && !wr_valid[tgt_low_bank] &&
-      !wr_valid[tgt_high_bank];
+      (tgt_count >= BeatCntW'({tgt_beat_q, 1'b1}) + 1'b1) && !ram_wr_valid_q[tgt_low_bank] &&
+      !ram_wr_valid_q[tgt_high_bank];
 
   // the high half is taken straight from the port, the low half was captured a beat earlier
   assign launch_cut = space_ok && tgt_in_match && tgt_next_ok && !ram_pending_q && low_valid_q &&
@@ -471,18 +516,34 @@ module mpim_host_rbuf
     end
   end
 
-  // return ram, four banks with fills first
+  // return ram, four banks with fills first. A fill is written one cycle after
+  // its arbitration so that the port mux ends in flops rather than at the macro.
   assign ram_row = row_of(tgt_slot_q[SlotW-1:1], tgt_beat_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_wr_valid_q <= '0;
+    end else begin
+      ram_wr_valid_q <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (wr_valid[bank]) begin
+        ram_wr_row_q[bank]  <= row_of(wr_slot[bank][SlotW-1:1], wr_beat[bank][2:1]);
+        ram_wr_data_q[bank] <= wr_data[bank];
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     localparam bit SlotOdd = (bank >= 2);
 
-    assign bank_write[bank] = wr_valid[bank];
-    assign bank_req_en[bank] = wr_valid[bank] ||
+    assign bank_write[bank] = ram_wr_valid_q[bank];
+    assign bank_req_en[bank] = ram_wr_valid_q[bank] ||
         (launch && launch_ram && (tgt_slot_q[0] == SlotOdd));
-    assign bank_addr[bank] = wr_valid[bank] ? row_of(
-        wr_slot[bank][SlotW-1:1], wr_beat[bank][2:1]
-    ) : ram_row;
+    assign bank_addr[bank] = ram_wr_valid_q[bank] ? ram_wr_row_q[bank] : ram_row;
 
     mpim_ram_1rw #(
       .Depth(BankDepth),
@@ -492,7 +553,7 @@ module mpim_host_rbuf
       .req_i  (bank_req_en[bank]),
       .write_i(bank_write[bank]),
       .addr_i (bank_addr[bank]),
-      .wdata_i(wr_data[bank]),
+      .wdata_i(ram_wr_data_q[bank]),
       .rdata_o(bank_rdata[bank])
     );
   end

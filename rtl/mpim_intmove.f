@@ -3,6 +3,8 @@ rtl/mpim_fifo.sv
 rtl/mpim_rr_arb.sv
 rtl/mpim_ram_1rw.sv
 rtl/mpim_host_order.sv
+rtl/mpim_host_accept.sv
+rtl/mpim_host_hazard.sv
 rtl/mpim_host_rbuf.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv

@@ -1,7 +1,10 @@
 module mpim_vault_port
   import mpim_pkg::*;
 #(
+  /* verilator lint_off UNUSEDPARAM */
+  // the engine limit is enforced by the fetch from its register, the port only caps the total
   parameter int unsigned EngineReadTags = DefEngineReadTags
+  /* verilator lint_on UNUSEDPARAM */
 ) (
   input  logic clk_i,
   input  logic rst_ni,
@@ -67,7 +70,8 @@ module mpim_vault_port
 );
 
   localparam int unsigned HostTagW = VaultIdW - 1;
-  localparam int unsigned HostReadTags = VaultReadTags - EngineReadTags;
+  localparam int unsigned HostReadTags = 1 << HostTagW;
+  localparam int unsigned ReadCountW = $clog2(VaultReadTags + 1);
   localparam int unsigned HostWriteTags = 1 << HostTagW;
   localparam int unsigned RecordQueueDepth = 4;
   localparam int unsigned RecordsInFlight = 32;
@@ -108,6 +112,10 @@ module mpim_vault_port
   endfunction
 
   // ar arbitration
+  logic r_take;
+  logic ar_room_q;
+  logic [ReadCountW-1:0] reads_out_q;
+  logic [ReadCountW-1:0] reads_out_d;
   logic ar_hold_q;
   logic ar_hold_host_q;
   logic ar_engine_turn_q;
@@ -133,7 +141,8 @@ module mpim_vault_port
   assign ar_grant_host = ar_hold_q ? ar_hold_host_q
                                    : ar_host_eligible &&
                                      !(fetch_vp_ar_valid_i && ar_engine_turn_q);
-  assign ar_valid = rst_ni && (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
+  assign ar_valid = rst_ni && ar_room_q &&
+      (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
   assign ar_handshake = ar_valid && vault_ar_ready_i;
   assign ar_host_handshake = ar_handshake && ar_grant_host;
   assign ar_engine_handshake = ar_handshake && !ar_grant_host;
@@ -166,6 +175,28 @@ module mpim_vault_port
     end
   end
 
+  // reads outstanding on the port, engine and host together. A request on show
+  // is never withdrawn, because the count only falls while it waits.
+  always_comb begin
+    reads_out_d = reads_out_q;
+    if (ar_handshake) begin
+      reads_out_d = reads_out_d + 1'b1;
+    end
+    if (r_take && vault_r_i.last) begin
+      reads_out_d = reads_out_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_out_q <= '0;
+      ar_room_q   <= 1'b1;
+    end else begin
+      reads_out_q <= reads_out_d;
+      ar_room_q   <= reads_out_d < ReadCountW'(VaultReadTags);
+    end
+  end
+
   // the engine wins the next contested grant after the host passed it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +210,10 @@ module mpim_vault_port
 
   // r routing
   logic r_host;
-  logic r_take;
+  logic fetch_r_skid_valid_q;
+  engine_rdata_t fetch_r_skid_q;
+  engine_rdata_t r_engine_beat;
+  logic fetch_r_pop;
   logic r_engine_take;
   logic r_host_take;
   logic r_host_last;
@@ -193,26 +227,45 @@ module mpim_vault_port
   assign r_host = vault_r_i.id[VaultIdW-1] == VaultIdHost;
   assign r_host_tag = vault_r_i.id[HostTagW-1:0];
   assign host_r_room = !host_r_valid_q || host_vp_r_ready_i;
-  assign vault_r_ready_o = rst_ni && (!r_host || host_r_room);
+  assign vault_r_ready_o = rst_ni && (r_host ? host_r_room : !fetch_r_skid_valid_q);
   assign r_take = vault_r_valid_i && vault_r_ready_o;
   assign r_engine_take = r_take && !r_host;
   assign r_host_take = r_take && r_host;
   assign r_host_last = r_host_take && vault_r_i.last;
 
+  // engine skid, rready falls for an engine beat only while the skid is full
+  assign r_engine_beat = '{
+          tag: vault_r_i.id[EngineTagW-1:0],
+          data: vault_r_i.data,
+          err: vault_r_i.resp[1],
+          last: vault_r_i.last
+      };
+  assign fetch_r_pop = fetch_r_valid_q && fetch_vp_r_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_r_valid_q <= 1'b0;
+      fetch_r_skid_valid_q <= 1'b0;
     end else begin
-      fetch_r_valid_q <= r_engine_take;
+      if (!fetch_r_valid_q || fetch_r_pop) begin
+        fetch_r_valid_q <= fetch_r_skid_valid_q || r_engine_take;
+        fetch_r_skid_valid_q <= fetch_r_skid_valid_q && r_engine_take;
+      end else if (r_engine_take) begin
+        fetch_r_skid_valid_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_engine_take) begin
-      fetch_r_q.tag  <= vault_r_i.id[EngineTagW-1:0];
-      fetch_r_q.data <= vault_r_i.data;
-      fetch_r_q.err  <= vault_r_i.resp[1];
-      fetch_r_q.last <= vault_r_i.last;
+    if (!fetch_r_valid_q || fetch_r_pop) begin
+      if (fetch_r_skid_valid_q) begin
+        fetch_r_q <= fetch_r_skid_q;
+      end else if (r_engine_take) begin
+        fetch_r_q <= r_engine_beat;
+      end
+    end
+    if (r_engine_take && (fetch_r_skid_valid_q || (fetch_r_valid_q && !fetch_r_pop))) begin
+      fetch_r_skid_q <= r_engine_beat;
     end
   end
 
@@ -306,6 +359,10 @@ module mpim_vault_port
 
   assign vp_seq_rec_ready_o = rst_ni && record_push_ready;
 
+  // host aw slice, so that the host port sees a registered ready
+  logic host_aw_valid_q;
+  piece_req_t host_aw_q;
+
   // aw arbitration
   logic aw_valid_q;
   logic [VaultIdW-1:0] aw_id_q;
@@ -358,9 +415,9 @@ module mpim_vault_port
                    (order_count == '0 ||
                     (order_count == 1 && w_beat_q == order_head.len));
 
-  assign aw_host_eligible = host_vp_aw_valid_i && host_wtag_next_valid_q;
+  assign aw_host_eligible = host_aw_valid_q && host_wtag_next_valid_q;
   assign aw_record_eligible = record_head_valid && !record_in_order_q && record_tag_push_ready;
-  assign aw_host_owed = share_owed_q > BurstCountW'(host_vp_aw_i.len);
+  assign aw_host_owed = share_owed_q > BurstCountW'(host_aw_q.len);
 
   always_comb begin
     aw_grant_host   = 1'b0;
@@ -380,7 +437,21 @@ module mpim_vault_port
   end
 
   assign aw_grant = aw_grant_host || aw_grant_record || aw_grant_engine;
-  assign vp_host_aw_ready_o = aw_grant_host;
+  assign vp_host_aw_ready_o = rst_ni && !host_aw_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_aw_valid_q <= 1'b0;
+    end else if (aw_grant_host || !host_aw_valid_q) begin
+      host_aw_valid_q <= !host_aw_valid_q && host_vp_aw_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!host_aw_valid_q && host_vp_aw_valid_i) begin
+      host_aw_q <= host_vp_aw_i;
+    end
+  end
   assign vp_wb_aw_ready_o = aw_grant_engine;
 
   always_comb begin
@@ -388,7 +459,7 @@ module mpim_vault_port
     aw_burst.len = beat_idx_t'(BeatsPerSector - 1);
     if (aw_grant_host) begin
       aw_burst.src = WriteSrcHost;
-      aw_burst.len = host_vp_aw_i.len;
+      aw_burst.len = host_aw_q.len;
     end else if (aw_grant_record) begin
       aw_burst.src = WriteSrcRecord;
       aw_burst.len = '0;
@@ -410,7 +481,7 @@ module mpim_vault_port
       aw_len_q <= aw_burst.len;
       if (aw_grant_host) begin
         aw_id_q   <= {VaultIdHost, host_wtag_next_q};
-        aw_addr_q <= host_vp_aw_i.addr;
+        aw_addr_q <= host_aw_q.addr;
       end else if (aw_grant_record) begin
         aw_id_q   <= VaultAwIdRecord;
         aw_addr_q <= record_head.addr;
@@ -527,13 +598,13 @@ module mpim_vault_port
   assign share_wrap = share_phase_sum >= (SharePhaseW + 1)'(ShareRatio);
   assign share_owed_inc = (share_wrap && share_owed_q != OwedMax) ? share_owed_q + 1'b1
                                                                   : share_owed_q;
-  assign share_host_beats = BurstCountW'(host_vp_aw_i.len) + 1'b1;
+  assign share_host_beats = BurstCountW'(host_aw_q.len) + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_phase_q <= '0;
       share_owed_q  <= '0;
-    end else if (!host_vp_aw_valid_i) begin
+    end else if (!host_aw_valid_q) begin
       share_phase_q <= '0;
       share_owed_q  <= '0;
     end else begin
@@ -641,7 +712,7 @@ module mpim_vault_port
 
   always_ff @(posedge clk_i) begin
     if (aw_grant_host) begin
-      host_wpiece_q[host_wtag_next_q] <= host_vp_aw_i.piece;
+      host_wpiece_q[host_wtag_next_q] <= host_aw_q.piece;
     end
   end
 
@@ -662,10 +733,5 @@ module mpim_vault_port
     record_tag_valid,
     order_push_ready
   };
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_r_ready;
-  assign unused_r_ready = fetch_vp_r_ready_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

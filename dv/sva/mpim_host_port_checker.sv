@@ -3,7 +3,10 @@ module mpim_host_port_checker
 #(
   parameter int unsigned NumPorts = DefNumPorts,
   parameter int unsigned ReturnSlots = 32,
-  parameter int unsigned WriteBursts = 16
+  parameter int unsigned WriteBursts = 16,
+  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned QueueDepth = DefQueueDepth,
+  parameter int unsigned HoldEntries = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -45,7 +48,36 @@ module mpim_host_port_checker
   input logic         [NumPorts-1:0] vp_host_b_valid_i,
   input piece_wrsp_t  [NumPorts-1:0] vp_host_b_i,
 
-  input logic host_regs_held_o
+  input logic host_regs_held_o,
+  input logic host_regs_hold_event_o,
+
+  // hazard filter
+  input logic                                    racc_pop_pass,
+  input logic [QueueDepth-1:0]                   racc_wait_dst,
+  input logic [WriteBursts-1:0]                  racc_wait_write,
+  input logic                                    rhaz_valid_q,
+  input logic                                    rhaz_blocked_q,
+  input logic [QueueDepth-1:0]                   rhaz_wait_dst_q,
+  input logic [WriteBursts-1:0]                  rhaz_wait_write_q,
+  input logic                                    rhaz_fire,
+  input logic                                    rhaz_to_hold,
+  input logic                                    hold_release,
+  input logic [$clog2(HoldEntries)-1:0]          hold_release_idx,
+  input logic [HoldEntries-1:0]                  hold_valid_q,
+  input logic [HoldEntries-1:0]                  hold_ready_q,
+  input logic [HoldEntries-1:0][QueueDepth-1:0]  hold_wait_dst_q,
+  input logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic                                    whaz_valid_q,
+  input logic                                    whaz_blocked_q,
+  input logic                                    whaz_fire,
+  input logic [QueueDepth-1:0]                   whaz_wait_dst_q,
+  input logic [QueueDepth-1:0]                   whaz_wait_src_q,
+  input logic [ReadBursts-1:0]                   whaz_wait_read_q,
+  input logic [WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic [QueueDepth-1:0]                   cmd_dst_live,
+  input logic [QueueDepth-1:0]                   cmd_src_live,
+  input logic [ReadBursts-1:0]                   read_active,
+  input logic [WriteBursts-1:0]                  write_active
 );
 
   localparam int unsigned NumPieces = 1 << HostPieceW;
@@ -80,7 +112,44 @@ module mpim_host_port_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_seq_desc_valid_o |-> seq_host_desc_ready_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !host_regs_held_o);
+  // an access leaves the hold state only when nothing it waits for is still live
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_fire |-> ((rhaz_wait_dst_q & cmd_dst_live) == '0) &&
+      ((rhaz_wait_write_q & write_active) == '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_release |-> hold_valid_q[hold_release_idx] &&
+      ((hold_wait_dst_q[hold_release_idx] & cmd_dst_live) == '0) &&
+      ((hold_wait_write_q[hold_release_idx] & write_active) == '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      whaz_fire |-> ((whaz_wait_dst_q & cmd_dst_live) == '0) &&
+      ((whaz_wait_src_q & cmd_src_live) == '0) && ((whaz_wait_read_q & read_active) == '0) &&
+      ((whaz_wait_write_q & write_active) == '0));
+
+  // an access that overlaps nothing is never held
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) |=>
+      rhaz_valid_q && !rhaz_blocked_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_to_hold |-> (rhaz_wait_dst_q != '0) || (rhaz_wait_write_q != '0));
+
+  // a ready held read is released as soon as the issue stage is free
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((hold_valid_q & hold_ready_q) != '0) && !rhaz_valid_q |-> hold_release);
+
+  // held status follows the hold state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hold_valid_q != '0) |=> host_regs_held_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (hold_valid_q == '0) && !(rhaz_valid_q && rhaz_blocked_q) && !(whaz_valid_q && whaz_blocked_q)
+      |=> !host_regs_held_o);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q == '1);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_valid_q && whaz_blocked_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) host_regs_hold_event_o);
 
   // piece channel stability
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -254,5 +323,8 @@ endmodule
 bind mpim_host_port mpim_host_port_checker #(
   .NumPorts(NumPorts),
   .ReturnSlots(ReturnSlots),
-  .WriteBursts(WriteBursts)
+  .WriteBursts(WriteBursts),
+  .ReadBursts(ReadBursts),
+  .QueueDepth(QueueDepth),
+  .HoldEntries(HoldEntries)
 ) u_checker (.*);

@@ -43,6 +43,9 @@ module mpim_vault_port_checker
   input engine_rreq_t fetch_vp_ar_i,
   input logic         vp_fetch_ar_ready_o,
   input logic         vp_fetch_r_valid_o,
+  input engine_rdata_t vp_fetch_r_o,
+  input logic         fetch_vp_r_ready_i,
+  input logic         fetch_r_skid_valid_q,
 
   input logic         wb_vp_aw_valid_i,
   input sector_addr_t wb_vp_aw_i,
@@ -63,7 +66,7 @@ module mpim_vault_port_checker
   input logic [1:0] order_count
 );
 
-  localparam int unsigned HostReadTags = VaultReadTags - EngineReadTags;
+  localparam int unsigned HostReadTags = 1 << (VaultIdW - 1);
   localparam int unsigned RecordQueueDepth = 4;
   localparam int unsigned RecordsInFlight = 32;
   localparam int unsigned AwTrackDepth = 8;
@@ -126,7 +129,6 @@ module mpim_vault_port_checker
   assert property (wb_vp_aw_valid_i && !vp_wb_aw_ready_o |=> wb_vp_aw_valid_i && $stable(
       wb_vp_aw_i
   ));
-  assert property (fetch_vp_ar_valid_i |-> 32'(fetch_vp_ar_i.tag) < EngineReadTags);
 
   // w beats against aw lengths
   logic [7:0] aw_len_q[AwTrackDepth];
@@ -235,10 +237,20 @@ module mpim_vault_port_checker
     end
   end
 
-  assert property (ar_handshake && !ar_host |-> 32'(ar_tag) < EngineReadTags && !engine_read_q[ar_tag]);
+  // the engine limit is a register of the fetch, the port caps the total at 32
+  assert property (ar_handshake && !ar_host |-> !engine_read_q[ar_tag]);
   assert property (ar_handshake && ar_host |-> 32'(ar_tag) < HostReadTags && !host_read_q[ar_tag]);
-  assert property ($countones(engine_read_q) <= EngineReadTags);
   assert property ($countones(engine_read_q) + $countones(host_read_q) <= VaultReadTags);
+  assert property (ar_handshake |->
+      $countones(engine_read_q) + $countones(host_read_q) < VaultReadTags);
+
+  // engine read data waits for the fetch, and rready falls for it only with the skid full
+  assert property (vp_fetch_r_valid_o && !fetch_vp_r_ready_i |=> vp_fetch_r_valid_o && $stable(
+      vp_fetch_r_o
+  ));
+  assert property (vault_r_valid_i && !r_host && !vault_r_ready_o && rst_ni |->
+      fetch_r_skid_valid_q);
+  assert property (fetch_r_skid_valid_q |-> vp_fetch_r_valid_o);
   assert property (aw_handshake |-> vault_aw_o.id == VaultAwIdEngine ||
                    vault_aw_o.id == VaultAwIdRecord || vault_aw_o.id[VaultIdW-1]);
   assert property (aw_handshake && vault_aw_o.id[VaultIdW-1] |-> !host_write_q[aw_tag]);
@@ -273,7 +285,8 @@ module mpim_vault_port_checker
 
   // cover points
   cover property ($countones(engine_read_q) == EngineReadTags);
-  cover property ($countones(host_read_q) == HostReadTags);
+  cover property ($countones(engine_read_q) + $countones(host_read_q) == VaultReadTags);
+  cover property (vp_fetch_r_valid_o && !fetch_vp_r_ready_i);
   cover property ($countones(host_write_q) == VaultReadTags);
   cover property (vault_r_valid_i && !vault_r_ready_o);
   cover property (host_vp_ar_valid_i && fetch_vp_ar_valid_i && vp_fetch_ar_ready_o);
