@@ -7,17 +7,17 @@ module mpim_host_accept #(
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic              push_valid_i,
-  input  data_t             push_data_i,
-  input  logic [ MaskW-1:0] push_mask_i,
-  input  logic [AheadW-1:0] push_ahead_i,
-  output logic              push_ready_o,
+  input  logic               push_valid_i,
+  input  data_t              push_data_i,
+  input  logic  [ MaskW-1:0] push_mask_i,
+  input  logic  [AheadW-1:0] push_ahead_i,
+  output logic               push_ready_o,
 
-  output logic              pop_valid_o,
-  output data_t             pop_data_o,
-  output logic [ MaskW-1:0] pop_mask_o,
-  output logic [AheadW-1:0] pop_ahead_o,
-  input  logic              pop_ready_i,
+  output logic               pop_valid_o,
+  output data_t              pop_data_o,
+  output logic  [ MaskW-1:0] pop_mask_o,
+  output logic  [AheadW-1:0] pop_ahead_o,
+  input  logic               pop_ready_i,
 
   // applied to stored entries, the pushed entry already includes this cycle
   input logic [MaskW-1:0] mask_clear_i,
@@ -51,7 +51,7 @@ module mpim_host_accept #(
   // stored entries see the clears, and the hand-offs while descriptors are ahead
   always_comb begin
     for (int entry = 0; entry < Depth; entry++) begin
-      mask_kept[entry] = mask_q[entry] & ~mask_clear_i;
+      mask_kept[entry]  = mask_q[entry] & ~mask_clear_i;
       ahead_kept[entry] = ahead_q[entry];
       if (ahead_q[entry] != '0) begin
         mask_kept[entry] = mask_kept[entry] | ahead_mask_set_i;

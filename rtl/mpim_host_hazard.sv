@@ -22,14 +22,14 @@ module mpim_host_hazard
   input logic      [QueueDepth-1:0] fetch_seq_src_done_i,
 
   // descriptor taken by the sequencer, with the host accesses ahead of it
-  input logic                   desc_take_i,
+  input  logic                                 desc_take_i,
   /* verilator lint_off UNUSEDSIGNAL */
   // only the operand fields are compared
-  input descriptor_t            desc_i,
+  input  descriptor_t                          desc_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic [ ReadBursts-1:0] desc_reads_i,
-  input logic [WriteBursts-1:0] desc_writes_i,
-  output logic [$clog2(QueueDepth)-1:0] desc_entry_o,
+  input  logic        [        ReadBursts-1:0] desc_reads_i,
+  input  logic        [       WriteBursts-1:0] desc_writes_i,
+  output logic        [$clog2(QueueDepth)-1:0] desc_entry_o,
 
   // command state by queue entry
   output logic [QueueDepth-1:0] cmd_occupied_o,
@@ -37,39 +37,39 @@ module mpim_host_hazard
   output logic [QueueDepth-1:0] cmd_src_live_o,
 
   // host accesses in flight or held
-  input logic                     read_alloc_i,
-  input logic      [ReadIdxW-1:0] read_alloc_idx_i,
-  input logic      [   PageW-1:0] read_alloc_page_i,
-  input logic      [         3:0] read_alloc_first_i,
-  input logic      [         3:0] read_alloc_last_i,
-  input logic                     read_release_i,
-  input logic      [ReadIdxW-1:0] read_release_idx_i,
-  input logic                     write_alloc_i,
-  input logic     [WriteIdxW-1:0] write_alloc_idx_i,
-  input logic      [   PageW-1:0] write_alloc_page_i,
-  input logic      [         3:0] write_alloc_first_i,
-  input logic      [         3:0] write_alloc_last_i,
-  input logic   [WriteBursts-1:0] write_acked_i,
-  output logic   [ReadBursts-1:0] read_active_o,
-  output logic  [WriteBursts-1:0] write_active_o,
+  input  logic                   read_alloc_i,
+  input  logic [   ReadIdxW-1:0] read_alloc_idx_i,
+  input  logic [      PageW-1:0] read_alloc_page_i,
+  input  logic [            3:0] read_alloc_first_i,
+  input  logic [            3:0] read_alloc_last_i,
+  input  logic                   read_release_i,
+  input  logic [   ReadIdxW-1:0] read_release_idx_i,
+  input  logic                   write_alloc_i,
+  input  logic [  WriteIdxW-1:0] write_alloc_idx_i,
+  input  logic [      PageW-1:0] write_alloc_page_i,
+  input  logic [            3:0] write_alloc_first_i,
+  input  logic [            3:0] write_alloc_last_i,
+  input  logic [WriteBursts-1:0] write_acked_i,
+  output logic [ ReadBursts-1:0] read_active_o,
+  output logic [WriteBursts-1:0] write_active_o,
 
   // read at the head of its accept stage
-  input  logic [     PageW-1:0] read_check_page_i,
-  input  logic [           3:0] read_check_first_i,
-  input  logic [           3:0] read_check_last_i,
-  input  logic [QueueDepth-1:0] read_check_cmds_i,
+  input  logic [      PageW-1:0] read_check_page_i,
+  input  logic [            3:0] read_check_first_i,
+  input  logic [            3:0] read_check_last_i,
+  input  logic [ QueueDepth-1:0] read_check_cmds_i,
   input  logic [WriteBursts-1:0] read_check_writes_i,
-  output logic [QueueDepth-1:0] read_wait_dst_o,
+  output logic [ QueueDepth-1:0] read_wait_dst_o,
   output logic [WriteBursts-1:0] read_wait_write_o,
 
   // write at the head of its accept stage
-  input  logic [     PageW-1:0] write_check_page_i,
-  input  logic [           3:0] write_check_first_i,
-  input  logic [           3:0] write_check_last_i,
+  input  logic [      PageW-1:0] write_check_page_i,
+  input  logic [            3:0] write_check_first_i,
+  input  logic [            3:0] write_check_last_i,
   input  logic [ ReadBursts-1:0] write_check_reads_i,
   input  logic [WriteBursts-1:0] write_check_writes_i,
-  output logic [QueueDepth-1:0] write_wait_dst_o,
-  output logic [QueueDepth-1:0] write_wait_src_o,
+  output logic [ QueueDepth-1:0] write_wait_dst_o,
+  output logic [ QueueDepth-1:0] write_wait_src_o,
   output logic [ ReadBursts-1:0] write_wait_read_o,
   output logic [WriteBursts-1:0] write_wait_write_o,
 
@@ -151,7 +151,7 @@ module mpim_host_hazard
   assign cmd_occupied_o = occupied;
   assign cmd_dst_live_o = dst_live;
   assign cmd_src_live_o = src_live;
-  assign desc_entry_o = desc_ptr_q[QueueIdxW-1:0];
+  assign desc_entry_o   = desc_ptr_q[QueueIdxW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +172,11 @@ module mpim_host_hazard
       SectorCntW'((desc_i.length[LenW-1:0] + LenW'(SectorBytes - 1)) >> SectorOffW);
   assign desc_reads_b = op_reads_b_vector(desc_i.opcode, desc_i.b_scalar);
   assign desc_ranges = '{
-          src_a: make_range(desc_i.src_a_addr[AddrW-1:SectorOffW], desc_sectors, op_reads_a(desc_i.opcode)),
+          src_a:
+          make_range
+          (
+              desc_i.src_a_addr[AddrW-1:SectorOffW], desc_sectors, op_reads_a(desc_i.opcode)
+          ),
           src_b: make_range(desc_i.src_b_addr[AddrW-1:SectorOffW], desc_sectors, desc_reads_b),
           dst: make_range(desc_i.dst_addr[AddrW-1:SectorOffW], desc_sectors, 1'b1)
       };
@@ -235,7 +239,11 @@ module mpim_host_hazard
   host_range_t read_check;
   host_range_t write_check;
 
-  assign read_check = '{page: read_check_page_i, first: read_check_first_i, last: read_check_last_i};
+  assign read_check = '{
+          page: read_check_page_i,
+          first: read_check_first_i,
+          last: read_check_last_i
+      };
   assign write_check = '{
           page: write_check_page_i,
           first: write_check_first_i,
@@ -320,7 +328,7 @@ module mpim_host_hazard
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_wait_reads_q  <= '0;
+      cmd_wait_reads_q <= '0;
       cmd_wait_writes_q <= '0;
       cmd_wait_q <= '0;
     end else begin

@@ -353,8 +353,9 @@ module mpim_host_port
   logic [EventCountW-1:0] hold_events_q;
   logic held_q;
 
-  assign ar_legal = burst_legal(host_ar_i.addr[11:0], host_ar_i.len, host_ar_i.size,
-                                host_ar_i.burst);
+  assign ar_legal = burst_legal(
+      host_ar_i.addr[11:0], host_ar_i.len, host_ar_i.size, host_ar_i.burst
+  );
   assign ar_pass = ar_legal && !in_aperture(host_ar_i.addr[AddrW-1:12]);
   assign ar_take = rst_ni && host_ar_valid_i && ar_push_ready && read_burst_free;
   assign host_ar_ready_o = rst_ni && ar_push_ready && read_burst_free;
@@ -528,7 +529,7 @@ module mpim_host_port
       hold_wait_dst_q <= '0;
       hold_wait_write_q <= '0;
     end else begin
-      hold_wait_dst_q <= hold_wait_dst_d;
+      hold_wait_dst_q   <= hold_wait_dst_d;
       hold_wait_write_q <= hold_wait_write_d;
       for (int entry = 0; entry < HoldEntries; entry++) begin
         hold_ready_q[entry] <= (hold_wait_dst_d[entry] == '0) && (hold_wait_write_d[entry] == '0);

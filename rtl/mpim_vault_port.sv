@@ -6,8 +6,8 @@ module mpim_vault_port
   parameter int unsigned EngineReadTags = DefEngineReadTags
   /* verilator lint_on UNUSEDPARAM */
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // vault axi master
   output vault_ax_t vault_aw_o,
@@ -66,7 +66,7 @@ module mpim_vault_port
   output logic        vp_seq_rec_done_valid_o,
   output record_rsp_t vp_seq_rec_done_o,
 
-  input  logic        fetch_vp_r_ready_i
+  input logic fetch_vp_r_ready_i
 );
 
   localparam int unsigned HostTagW = VaultIdW - 1;
@@ -141,8 +141,7 @@ module mpim_vault_port
   assign ar_grant_host = ar_hold_q ? ar_hold_host_q
                                    : ar_host_eligible &&
                                      !(fetch_vp_ar_valid_i && ar_engine_turn_q);
-  assign ar_valid = rst_ni && ar_room_q &&
-      (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
+  assign ar_valid = rst_ni && ar_room_q && (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
   assign ar_handshake = ar_valid && vault_ar_ready_i;
   assign ar_host_handshake = ar_handshake && ar_grant_host;
   assign ar_engine_handshake = ar_handshake && !ar_grant_host;

@@ -39,13 +39,13 @@ module mpim_vault_port_checker
   input logic         vp_host_w_ready_o,
   input logic         vp_host_b_valid_o,
 
-  input logic         fetch_vp_ar_valid_i,
-  input engine_rreq_t fetch_vp_ar_i,
-  input logic         vp_fetch_ar_ready_o,
-  input logic         vp_fetch_r_valid_o,
+  input logic          fetch_vp_ar_valid_i,
+  input engine_rreq_t  fetch_vp_ar_i,
+  input logic          vp_fetch_ar_ready_o,
+  input logic          vp_fetch_r_valid_o,
   input engine_rdata_t vp_fetch_r_o,
-  input logic         fetch_vp_r_ready_i,
-  input logic         fetch_r_skid_valid_q,
+  input logic          fetch_vp_r_ready_i,
+  input logic          fetch_r_skid_valid_q,
 
   input logic         wb_vp_aw_valid_i,
   input sector_addr_t wb_vp_aw_i,
@@ -241,8 +241,11 @@ module mpim_vault_port_checker
   assert property (ar_handshake && !ar_host |-> !engine_read_q[ar_tag]);
   assert property (ar_handshake && ar_host |-> 32'(ar_tag) < HostReadTags && !host_read_q[ar_tag]);
   assert property ($countones(engine_read_q) + $countones(host_read_q) <= VaultReadTags);
-  assert property (ar_handshake |->
-      $countones(engine_read_q) + $countones(host_read_q) < VaultReadTags);
+  assert property (ar_handshake |-> $countones(
+      engine_read_q
+  ) + $countones(
+      host_read_q
+  ) < VaultReadTags);
 
   // engine read data waits for the fetch, and rready falls for it only with the skid full
   assert property (vp_fetch_r_valid_o && !fetch_vp_r_ready_i |=> vp_fetch_r_valid_o && $stable(
