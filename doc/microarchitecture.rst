@@ -153,57 +153,90 @@ Lanes
 ``mpim_lanes`` walks the lane commands in order and their sectors in index
 order, one sector per cycle at best. For each sector it looks up the A
 slot (and the B slot for vector B) and waits until both are SOURCE_VALID.
-It then hands the sector to slice 0, and slice ``k`` handles beat ``k`` one
-cycle after slice ``k - 1``. Each slice reads its A and B beats into a
-read-ahead FIFO, computes, and writes the result beat back into the A slot
-at the same beat. Lane read requester ``k`` is slice ``k``'s A read and
-requester ``NumLaneSlices + k`` its B read. The B read of the last beat
-carries ``release_use``. When all eight result beats of a sector are
-written, the lanes raise ``lanes_opbuf_result_ready``. Every operation has
-the same latency, so results leave in order. ``lanes_seq_flags`` carries the
-sticky floating-point flags of a command once, after its last sector.
+The lookup walker reduces each entry to the 12 bits it needs (wanted, last
+sector, bank base) before its selection. It then hands the sector to slice
+0, and slice ``k`` handles beat ``k`` one cycle after slice ``k - 1``. Each
+slice reads its A and B beats into a read-ahead FIFO of
+``BufReadLatency + 2`` beats, computes, and writes the result beat back
+into the A slot at the same beat. Lane read requester ``k`` is slice
+``k``'s A read and requester ``NumLaneSlices + k`` its B read. The B read of
+the last beat carries ``release_use``. When all eight result beats of a
+sector are written, the lanes raise ``lanes_opbuf_result_ready``. Every
+operation has the same latency, so results leave in order.
+``lanes_seq_flags`` carries the sticky floating-point flags of a command
+once, after its last sector.
+
+The lanes skip entries with ``run`` low and start no new sector of an
+entry whose ``run`` falls. ``lanes_seq_done_ptr`` is the oldest of the
+sector at the head of the completion queue, the sector entering slice 0,
+the dispatcher's position and any lookup still presented to the buffer,
+as an absolute queue pointer. A position behind the head counts as the
+head. The pointer is delayed by ``LookupLatency`` cycles, so the answer to
+a lookup that was dropped has arrived before an entry is reported as
+passed.
 
 Writeback
 ---------
 
-``mpim_writeback`` has one walker per port over the commands with ``run``
-set, visiting the port's D sectors in index order. A walker issues a sector
-write only for an entry older than ``seq_release_ptr``. It looks up the
-slot holding the sector's data (A's bank for COPY and lane ops, its own
-bank for FILL), waits for RESULT_READY, reads the eight beats with
-``release_use`` on the last one into its W buffer, and then sends AW and
-the eight W beats without a gap. The last sector of a command gets WSTRB
-only for bytes within the length. Responses return in order per port, and
-``wb_seq_write_done[e]`` is high when every D sector of entry ``e`` on every
-port has its response. An error response sets ``wb_seq_write_err[e]`` with
-the lowest failing sector index.
+``mpim_writeback`` derives once per queue entry the fields that its walkers
+need (destination, sector count, last-sector bytes, FILL or not, and the
+bank offset of source A) and a mask of the ports that hold a D sector of
+the entry. Each port's walker keeps a pending bit per entry, set when an
+entry with ``run`` set and a sector on that port arrives, and picks the
+oldest pending entry while it emits the sectors of the current one. A
+command with no sector on the port, with ``run`` low or of zero length
+therefore costs the port no cycle.
 
-Forwarding and holds (not built yet)
-------------------------------------
+Sectors enter a window of four in command and index order
+(``mpim_wb_sender``). Their lookups go out oldest first and are repeated
+until the slot is RESULT_READY. The oldest sector is read once it is ready
+and its entry is older than ``seq_release_ptr``, and its reads follow the
+previous sector's last read with no idle cycle. A sector whose command
+stopped running leaves the window without a read. AW is offered only once
+all eight buffer reads of its sector are granted, so W never waits for a
+beat, and the last sector of a command gets WSTRB only for bytes within
+the length.
 
-The hazard filter and forwarding are the next change. The rules below
-include the fixes of the second design review and of the Murphi models, and
-the RTL will follow them.
+The W buffer holds ``BeatsPerSector + 4 + max(0, BufReadLatency - 8)``
+beats, 12 at the current latency. Bursts leave back to back only if the
+next sector's eight reads are all granted while the current burst still
+holds its beats. The credit return and the AW register take two beats of
+that, and the last two let reads lose their sub-bank to lane accesses and
+fills without opening a gap. The buffer is flops because it is written and
+read in the same cycle and the only 256-bit macro has a single port.
+
+Write responses return in order per port and are matched to entry and
+sector through a 32-entry FIFO. ``wb_seq_write_done[e]`` is high when every
+D sector of entry ``e`` on every port has its response, and an error
+response sets ``wb_seq_write_err[e]`` with the lowest failing sector.
+
+Source waits and forwarding
+---------------------------
+
+A source sector whose youngest earlier writer is a queued command is read
+from memory after that command is data-complete. The wait is decided on
+whole command ranges (``seq_src_wait``), so a command waits for every
+older command whose destination range meets one of its source ranges, and
+for earlier host accesses that meet its ranges (``host_seq_wait``).
+
+Forwarding from an older command's result in the buffer is not built. The
+rules that it will follow, including the fixes of the second design review
+and of the Murphi models, are these.
 
 * The producer of a source sector is fixed when the reader is accepted: the
   youngest older command that writes that sector and runs. If that command
   is data-complete when the walker reaches the sector, the reader reads
-  memory without waiting. A column cleared at data-completion therefore
-  never exposes an older, stale producer.
+  memory without waiting.
 * A reader links to its producer's result only while the producer runs, is
   not data-complete, writes the whole sector, still holds the result in its
   own slot, and no host write accepted between the producer and the reader
-  overlaps the sector. Otherwise the reader waits for the producer to be
-  data-complete (and for that host write's response) and reads memory.
-* A link adds a use to the producer's slot and counts against a cap of
-  ``SlotsPerBank - SlotReserve`` slots per bank held for commands younger
-  than the oldest command still allocating, links included. Past the cap
-  the reader waits instead of linking.
-* A host access held on a command is released by data-completion, or when
-  that command stops running because of a fault. A command accepted after
-  HALT_CLEAR never releases a hold because of an older fault.
-* A walker whose pointer is behind the head skips to the head, because an
-  entry that never ran can be freed before every walker has passed it.
+  overlaps the sector. Otherwise the reader waits as above.
+* A link takes its use in the slot table in the same cycle as its check and
+  is refused if the slot is freed or the producer becomes data-complete in
+  that cycle.
+* A link counts against a cap of ``SlotsPerBank - SlotReserve`` slots per
+  bank held for commands younger than the oldest command still allocating.
+  Past the cap the reader waits instead of linking.
 
 Vault port
 ----------
@@ -221,34 +254,63 @@ AW ``0x01``               completion records
 AW ``0x20`` to ``0x3F``   host write pieces, ``ID[4:0]`` = host write tag
 ========================= ==============================================
 
-AR is a pass-through, so a request leaves in the cycle it is offered. Host
+The port allows 32 reads outstanding, engine and host together, counted
+from the AR handshake to the last R beat, and shows no AR while 32 are
+outstanding. Host reads take their tags from a free list of 32. The
+engine's own limit is ENGINE_READ_TAGS, which the fetch enforces. Host
 reads win AR, except that the engine wins the next contested grant after
 the host passed it, which gives the engine at least half of the grants.
-Engine read data goes to the fetch one cycle after the vault beat, with no
-backpressure. Host read data goes to the host port through a one-stage skid
-buffer, and RREADY falls only for a host beat that finds the skid full.
 
-AW and W are registered. A grant records the source and length in a
-two-entry order FIFO, and W always serves its head, so W beats follow AW
-order. A new burst is granted only when the previous one is on its last
-beat. Grants go to a host piece that is owed its beats, then to a record,
-then to an engine sector write, then to any host piece. While a host piece
-waits, every six engine data beats, read or write, owe the host one beat,
-which gives the host one beat in seven under full engine load. Write
-responses are routed by ID, in order within an ID.
+Engine read data reaches the fetch through a two-entry skid buffer and is
+taken with ``fetch_vp_r_ready``. RREADY falls for an engine beat only
+while that skid buffer is full. Host read data goes to the host port
+through a one-stage skid buffer.
+
+Host write pieces pass a one-entry register slice before AW arbitration,
+so the host port sees a registered ready. AW and W are registered. A grant
+records the source and length in a two-entry order FIFO, and W always
+serves its head, so W beats follow AW order. Grants go to a host piece
+that is owed its beats, then to a record, then to an engine sector write,
+then to any host piece. While a host piece waits, every six engine data
+beats, read or write, owe the host one beat. Write responses are routed by
+ID, in order within an ID.
 
 Host port
 ---------
 
-Every accepted access passes one registered stage, where the hold table
-will sit, before its pieces are issued. A read reserves one 256-byte
-return slot per piece when it is accepted, and the piece ID is the slot's
-index, so a vault port's host data is always taken once the buffer bank
-is free. The buffer is four single-port RAMs of 64 rows, and a vault beat
-that finds its bank busy waits a cycle. The oldest read of an ID sends its
-first host beat in the cycle in which its second vault beat arrives. A
-write piece is buffered whole before its AW is offered, so its W beats
-leave without a gap.
+Each read and pass-through write enters its ordering table at its
+handshake and records its range as a 4 KiB page with a first and a last
+sector, together with a mask of the host accesses and queue entries ahead
+of it. As the access leaves its accept stage, its range is compared in
+parallel with the destination of every earlier command (and, for a write,
+the sources) and with the host accesses ahead of it. The result is kept as
+wait masks. A bit clears when its command is data-complete, no longer
+runs, or (for sources) has read all its sources, when a host write has
+every piece acknowledged, or when a host read has returned all its data.
+
+A read with a wait moves to a four-entry hold table and returns to issue
+when its waits clear, so later reads that overlap nothing pass it. A write
+with a wait stays in the write issue stage, because its data follows on W,
+so later writes and descriptors wait behind it. A read that follows a
+descriptor still in the write path waits until that descriptor has been
+handed to the sequencer or refused.
+
+The host port keeps the command ranges of every descriptor it hands over
+at the entry given by its own count of handed descriptors, so a command
+that is not yet visible in the command table is still an earlier command
+for the accesses behind it. One cycle after the handoff, the ranges are
+compared with the host accesses ahead of the descriptor (a host write
+against every operand, a host read against the destination), and
+``host_seq_wait[e]`` is the OR of the matches that are still pending, so
+it falls when those accesses complete.
+
+A read reserves one 256-byte return slot per piece in arrival order as it
+leaves the accept stage, and the piece ID is the slot's index, so a vault
+port's host data is always taken once its buffer bank is free. The buffer
+is four single-port RAMs of 64 rows, written one cycle after arbitration.
+The oldest read of an ID sends its first host beat in the cycle in which
+its second vault beat arrives. A write piece is buffered whole before its
+AW is offered, so its W beats leave without a gap.
 
 Sequencer
 ---------
@@ -258,13 +320,29 @@ Sequencer
 already counts the entries of the current cycle. The host port answers a
 descriptor that arrives while it is low with SLVERR and drops it.
 Validation, the region check and the context check form a pipeline behind
-the tail. ``seq_release_ptr`` is the oldest visible entry that runs and
-whose sources are not all read without error. Entries that do not run are
-skipped, because a faulting command and every command accepted after it
-until HALTED is cleared never run. A read error clears ``run`` of the
-faulting entry and of every younger entry in the same cycle, and the
-writeback checks ``run`` again when it issues a write, so the frontier
-cannot pass a read error before those writes are suppressed. A faulted
-entry whose record waits for ring room therefore holds back only records. ``seq_data_complete[e]`` is
-high for an entry that has executed with every write acknowledged, or that
-did not run.
+the tail, and an entry becomes visible six cycles after its handshake.
+
+The last accept stage compares the new command's source ranges (A when
+read, B when a vector) with the destination range of every queue entry,
+and compares the command one stage ahead, which is not yet in the table,
+with its own copy. The hits on entries that are visible and not
+data-complete become the entry's row of a wait mask. A column is cleared
+while its entry is data-complete, so a reused entry never inherits a stale
+bit. ``seq_src_wait[e]`` is the OR of row ``e`` and ``host_seq_wait[e]``.
+
+The write-release frontier ``seq_release_ptr`` stops at an entry that
+carries a fault and is not yet data-complete, at a running entry whose
+reads are open or failed, and at a running entry whose host wait is set.
+Data-complete entries are skipped, so a faulted entry waiting for ring
+room holds back only records, which is safe because every entry after a
+fault up to the halt clear is cancelled. A read error cancels every entry
+between the failing entry and the tail three cycles later, and the failing
+entry keeps ``run`` until its reads are back.
+
+An entry of non-zero length that was accepted with ``run`` set and whose
+``run`` later falls owes one ``seq_opbuf_flush``. The flush is issued once
+``fetch_seq_src_done[e]`` is set and ``lanes_seq_done_ptr`` has passed the
+entry, lowest index first and one per cycle, and the entry becomes
+data-complete in the following cycle. ``seq_data_complete[e]`` is high for
+an entry that has executed with every write acknowledged, that never ran,
+or that has been drained in this way.
