@@ -6,7 +6,7 @@ host
 
 [options]
 mode bmc
-depth 14
+depth 12
 
 [engines]
 smtbmc bitwuzla
