@@ -57,7 +57,7 @@ module mpim_sequencer_formal
   typedef logic [EpochW-1:0] epoch_t;
   typedef logic [TimerW-1:0] timer_t;
 
-  // unit under proof
+  // unit under proof, with software taking every record at once
   logic seq_host_desc_ready;
   logic [31:0] seq_regs_ring_producer;
   logic seq_regs_halted;
@@ -83,8 +83,8 @@ module mpim_sequencer_formal
   logic seq_regs_write_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // data fields are narrowed, which the sequencer never inspects beyond moving them;
-  // addresses and lengths keep enough bits for every status and fault sector
+  // fields are narrowed because the sequencer only moves them. Addresses and lengths keep
+  // enough bits for every status and fault sector.
   descriptor_t host_seq_desc_i;
   sector_addr_t regs_seq_ring_base_i;
 
@@ -344,8 +344,8 @@ module mpim_sequencer_formal
     end
   end
 
-  // environment of a visible entry: progress bits only move one way, and a read error
-  // is reported no later than the entry's last read
+  // progress bits of a visible entry only move one way, and a read error is reported no
+  // later than the entry's last read
   logic [QueueDepth-1:0] visible_q;
   logic [QueueDepth-1:0] src_done_q;
   read_err_t [QueueDepth-1:0] read_err_q;

@@ -7,7 +7,9 @@ module mpim_vault_port_formal
     localparam int unsigned EngineTags = 1 << EngineTagW,
     localparam int unsigned OutstandingW = VaultIdW + 1,
     localparam int unsigned HostSkidDepth = 2,
-    localparam int unsigned DataW = 8
+    localparam int unsigned DataW = 8,
+    localparam int unsigned RequestDepth = 4,
+    localparam int unsigned RequestCountW = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -202,6 +204,52 @@ module mpim_vault_port_formal
   assign host_beat = vp_host_r_valid && host_vp_r_ready_i;
   assign r_id = vault_r_i.id;
 
+  // requests taken from the fetch and the host port, in order, until the vault takes them
+  logic engine_ar_sent;
+  logic host_ar_sent;
+  engine_rreq_t [RequestDepth-1:0] engine_request_q;
+  host_piece_t [RequestDepth-1:0] host_request_q;
+  logic [RequestCountW-1:0] engine_request_count_q;
+  logic [RequestCountW-1:0] host_request_count_q;
+  engine_rreq_t engine_expect;
+  host_piece_t host_expect_piece;
+
+  assign engine_ar_sent = ar_fire && vault_ar.id[VaultIdW-1] == VaultIdEngine;
+  assign host_ar_sent = ar_fire && vault_ar.id[VaultIdW-1] == VaultIdHost;
+  assign engine_expect = (engine_request_count_q == '0) ? fetch_vp_ar_i : engine_request_q[0];
+  assign host_expect_piece = (host_request_count_q == '0) ? host_vp_ar_i.piece
+                                                          : host_request_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_request_q <= '0;
+      host_request_q <= '0;
+      engine_request_count_q <= '0;
+      host_request_count_q <= '0;
+    end else begin
+      if (engine_ar_sent) begin
+        for (int slot = 0; slot < RequestDepth - 1; slot++) begin
+          engine_request_q[slot] <= engine_request_q[slot+1];
+        end
+      end
+      if (engine_ar_fire) begin
+        engine_request_q[engine_request_count_q - RequestCountW'(engine_ar_sent)] <= fetch_vp_ar_i;
+      end
+      engine_request_count_q <= engine_request_count_q + RequestCountW'(engine_ar_fire)
+                              - RequestCountW'(engine_ar_sent);
+      if (host_ar_sent) begin
+        for (int slot = 0; slot < RequestDepth - 1; slot++) begin
+          host_request_q[slot] <= host_request_q[slot+1];
+        end
+      end
+      if (host_ar_fire) begin
+        host_request_q[host_request_count_q - RequestCountW'(host_ar_sent)] <= host_vp_ar_i.piece;
+      end
+      host_request_count_q <= host_request_count_q + RequestCountW'(host_ar_fire)
+                            - RequestCountW'(host_ar_sent);
+    end
+  end
+
   // the vault as a free slave: one burst per outstanding id, last on the burst's final beat
   logic [NumIds-1:0] id_open_q;
   beat_idx_t [NumIds-1:0] id_len_q;
@@ -370,8 +418,8 @@ module mpim_vault_port_formal
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_fire && vault_ar.id[VaultIdW-1] == VaultIdHost) begin
-      host_piece_q[vault_ar.id[VaultIdW-2:0]] <= host_vp_ar_i.piece;
+    if (host_ar_sent) begin
+      host_piece_q[vault_ar.id[VaultIdW-2:0]] <= host_expect_piece;
     end
   end
 
@@ -405,13 +453,15 @@ module mpim_vault_port_formal
       assert (outstanding_q <= OutstandingW'(VaultReadTags));
       assert (!ar_fire || !id_open_q[vault_ar.id]);
       assert (!ar_wait_q || (vault_ar_valid && vault_ar == ar_q));
-      assert (!engine_ar_fire || (ar_fire && vault_ar.id == {VaultIdEngine, fetch_vp_ar_i.tag}
+      assert (!engine_ar_sent || ((engine_request_count_q != '0 || engine_ar_fire)
+                                  && vault_ar.id == {VaultIdEngine, engine_expect.tag}
                                   && vault_ar.len == 8'(BeatsPerSector - 1)
-                                  && vault_ar.addr == {fetch_vp_ar_i.sector, SectorOffW'(0)}
+                                  && vault_ar.addr == {engine_expect.sector, SectorOffW'(0)}
                                   && vault_ar.burst == AxiBurstIncr
                                   && vault_ar.size == VaultAxiSize));
-      assert (!(ar_fire && vault_ar.id[VaultIdW-1] == VaultIdEngine) || engine_ar_fire);
-      assert (!host_ar_fire || (ar_fire && vault_ar.id[VaultIdW-1] == VaultIdHost));
+      assert (!host_ar_sent || host_request_count_q != '0 || host_ar_fire);
+      assert (engine_request_count_q <= RequestCountW'(RequestDepth));
+      assert (host_request_count_q <= RequestCountW'(RequestDepth));
     end
   end
 `endif

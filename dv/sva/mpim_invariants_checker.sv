@@ -13,6 +13,8 @@ module mpim_invariants_checker
     localparam int unsigned EngineTags = 1 << EngineTagW,
     localparam int unsigned OutstandingW = VaultIdW + 1,
     localparam int unsigned PendingDepth = 8,
+    localparam int unsigned RequestDepth = 4,
+    localparam int unsigned RequestCountW = 3,
     localparam int unsigned RecordTags = 1 << RecordTagW
 ) (
     input logic clk_i,
@@ -381,9 +383,58 @@ module mpim_invariants_checker
       end
     end
 
+    // requests taken from the fetch and the host port, in order, until the vault takes them
+    logic engine_ar_sent;
+    logic host_ar_sent;
+    engine_rreq_t [RequestDepth-1:0] engine_request_q;
+    host_piece_t [RequestDepth-1:0] host_request_q;
+    logic [RequestCountW-1:0] engine_request_count_q;
+    logic [RequestCountW-1:0] host_request_count_q;
+    engine_rreq_t engine_expect;
+    host_piece_t host_expect_piece;
+
+    assign engine_ar_sent = ar_fire && m_axi_arid[port][VaultIdW-1] == VaultIdEngine;
+    assign host_ar_sent = ar_fire && m_axi_arid[port][VaultIdW-1] == VaultIdHost;
+    assign engine_expect = (engine_request_count_q == '0) ? fetch_vp_ar[port]
+                                                          : engine_request_q[0];
+    assign host_expect_piece = (host_request_count_q == '0) ? host_vp_ar[port].piece
+                                                            : host_request_q[0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        engine_request_q <= '0;
+        host_request_q <= '0;
+        engine_request_count_q <= '0;
+        host_request_count_q <= '0;
+      end else begin
+        if (engine_ar_sent) begin
+          for (int slot = 0; slot < RequestDepth - 1; slot++) begin
+            engine_request_q[slot] <= engine_request_q[slot+1];
+          end
+        end
+        if (engine_ar_fire) begin
+          engine_request_q[engine_request_count_q - RequestCountW'(engine_ar_sent)]
+            <= fetch_vp_ar[port];
+        end
+        engine_request_count_q <= engine_request_count_q + RequestCountW'(engine_ar_fire)
+                                - RequestCountW'(engine_ar_sent);
+        if (host_ar_sent) begin
+          for (int slot = 0; slot < RequestDepth - 1; slot++) begin
+            host_request_q[slot] <= host_request_q[slot+1];
+          end
+        end
+        if (host_ar_fire) begin
+          host_request_q[host_request_count_q - RequestCountW'(host_ar_sent)]
+            <= host_vp_ar[port].piece;
+        end
+        host_request_count_q <= host_request_count_q + RequestCountW'(host_ar_fire)
+                              - RequestCountW'(host_ar_sent);
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      if (ar_fire && m_axi_arid[port][VaultIdW-1] == VaultIdHost) begin
-        host_piece_q[m_axi_arid[port][VaultIdW-2:0]] <= host_vp_ar[port].piece;
+      if (host_ar_sent) begin
+        host_piece_q[m_axi_arid[port][VaultIdW-2:0]] <= host_expect_piece;
       end
     end
 
@@ -492,15 +543,17 @@ module mpim_invariants_checker
       |=> m_axi_arvalid[port] && $stable(m_axi_arid[port]) && $stable(m_axi_araddr[port])
           && $stable(m_axi_arlen[port]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      engine_ar_fire |-> ar_fire && m_axi_arid[port] == {VaultIdEngine, fetch_vp_ar[port].tag}
+      engine_ar_sent |-> (engine_request_count_q != '0 || engine_ar_fire)
+                         && m_axi_arid[port] == {VaultIdEngine, engine_expect.tag}
                          && m_axi_arlen[port] == 8'(BeatsPerSector - 1)
-                         && m_axi_araddr[port] == {fetch_vp_ar[port].sector, SectorOffW'(0)}
+                         && m_axi_araddr[port] == {engine_expect.sector, SectorOffW'(0)}
                          && m_axi_arburst[port] == AxiBurstIncr
                          && m_axi_arsize[port] == VaultAxiSize);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_fire && m_axi_arid[port][VaultIdW-1] == VaultIdEngine |-> engine_ar_fire);
+      host_ar_sent |-> host_request_count_q != '0 || host_ar_fire);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_ar_fire |-> ar_fire && m_axi_arid[port][VaultIdW-1] == VaultIdHost);
+      engine_request_count_q <= RequestCountW'(RequestDepth)
+      && host_request_count_q <= RequestCountW'(RequestDepth));
 
     // engine beats: only for open tags, eight in order, the vault's data, in time
     assert property (@(posedge clk_i) disable iff (!rst_ni)
