@@ -139,6 +139,7 @@ module mpim_sequencer
       .regions_i(regs_seq_regions_i),
       .ctx_enable_i(regs_seq_ctx_enable_i),
       .cancel_mode_i(cancel_mode_q),
+      .halt_clear_i(halt_clear),
       .accept_valid_o(accept_valid),
       .accept_info_o(accept_info),
       .accept_sw_tag_o(accept_sw_tag),
