@@ -3,26 +3,36 @@ module mpim_fetch_walker
 #(
   parameter int unsigned NumPorts = DefNumPorts,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned EngineReadTags = DefEngineReadTags,
   parameter int unsigned Port = 0,
   localparam int unsigned QueueIdxW = $clog2(QueueDepth),
-  localparam int unsigned QueuePtrW = QueueIdxW + 1,
-  localparam int unsigned ReadErrKeyW = SectorIdxW + 2
+  localparam int unsigned ReadErrKeyW = SectorIdxW + 2,
+  localparam int unsigned WalkerKeyW = 1 + 2 * QueueIdxW,
+  localparam int unsigned TagCountW = $clog2(VaultReadTags + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  // command table
-  input cmd_info_t [QueueDepth-1:0]                seq_cmd_table_i,
-  input logic      [ QueuePtrW-1:0]                seq_head_ptr_i,
-  input logic      [ QueuePtrW-1:0]                seq_tail_ptr_i,
-  input logic      [QueueDepth-1:0][QueueIdxW-1:0] fetch_entry_age_i,
+  // per-entry fields shared by every walker
+  input logic         [QueueDepth-1:0]                 fetch_entry_visible_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_from_head_i,
+  input logic         [ QueueIdxW-1:0]                 fetch_head_index_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_work_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_run_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_fill_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_two_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_ready_on_fill_i,
+  input logic         [QueueDepth-1:0][SectorCntW-1:0] fetch_entry_sectors_i,
+  input sector_addr_t [QueueDepth-1:0]                 fetch_entry_first_base_i,
+  input sector_addr_t [QueueDepth-1:0]                 fetch_entry_second_base_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_wide_i,
+  input logic         [QueueDepth-1:0][          63:0] fetch_entry_scalar_i,
+  input logic         [QueueDepth-1:0]                 seq_src_wait_i,
+  input logic         [ TagCountW-1:0]                 fetch_tag_limit_i,
 
-  // oldest current command over all walkers
-  output logic [QueuePtrW-1:0] walker_age_o,
-  output logic [QueuePtrW-1:0] walker_ptr_o,
-  input  logic                 fetch_oldest_valid_i,
-  input  logic [QueuePtrW-1:0] fetch_oldest_ptr_i,
+  // oldest command still allocating over all walkers
+  output logic [WalkerKeyW-1:0] walker_key_o,
+  input  logic                  fetch_oldest_valid_i,
+  input  logic [ QueueIdxW-1:0] fetch_oldest_entry_i,
 
   // per-entry progress of this port
   output logic [QueueDepth-1:0]                  walker_done_o,
@@ -34,6 +44,7 @@ module mpim_fetch_walker
   input  logic          vp_fetch_ar_ready_i,
   input  logic          vp_fetch_r_valid_i,
   input  engine_rdata_t vp_fetch_r_i,
+  output logic          fetch_vp_r_ready_o,
 
   // slot allocation and fills
   output logic        fetch_opbuf_alloc_valid_o,
@@ -42,58 +53,61 @@ module mpim_fetch_walker
   input  slot_idx_t   opbuf_fetch_alloc_slot_i,
   output logic        fetch_opbuf_fill_valid_o,
   output slot_fill_t  fetch_opbuf_fill_o,
+  input  logic        opbuf_fetch_fill_ready_i,
 
-  // stalls
-  output logic walker_tag_stall_o,
-  output logic walker_slot_stall_o
+  // tag use and stalls
+  output logic [TagCountW-1:0] walker_tags_held_o,
+  output logic                 walker_tag_claim_o,
+  output logic                 walker_tag_stall_o,
+  output logic                 walker_slot_stall_o
 );
 
   localparam int unsigned PortSelW = $clog2(NumPorts);
+  localparam int unsigned UpperW = SectorAddrW - PortSelW;
   localparam int unsigned RoundBits = SectorIdxW - PortSelW;
   localparam int unsigned Rounds = MaxSectors / NumPorts;
-  localparam int unsigned CountW = $clog2(2 * Rounds + 1);
-  localparam int unsigned TagW = $clog2(EngineReadTags);
+  localparam int unsigned VisitW = RoundBits + 1;
+  localparam int unsigned RoundCountW = $clog2(Rounds + 1);
+  localparam int unsigned PendingW = $clog2(2 * Rounds + 1);
+  localparam int unsigned TagW = $clog2(VaultReadTags);
+  localparam int unsigned ArDepth = 3;
   localparam int unsigned FillJobs = 2;
+  localparam int unsigned SkidDepth = 2;
 
-  typedef logic [QueuePtrW-1:0] ptr_t;
   typedef logic [QueueIdxW-1:0] entry_t;
   typedef logic [PortSelW-1:0] port_sel_t;
+  typedef logic [UpperW-1:0] upper_t;
+  typedef logic [RoundBits-1:0] port_round_t;
+  typedef logic [VisitW-1:0] visit_t;
+  typedef logic [RoundCountW-1:0] round_count_t;
+  typedef logic [PendingW-1:0] pending_t;
   typedef logic [TagW-1:0] tag_t;
-  typedef logic [CountW-1:0] count_t;
+  typedef logic [TagCountW-1:0] tag_count_t;
   typedef logic [ReadErrKeyW-1:0] err_key_t;
-
-  typedef enum logic [1:0] {
-    WalkSeek,
-    WalkPrep,
-    WalkVisit
-  } walk_state_e;
-
-  typedef struct packed {
-    logic run;
-    opcode_e opcode;
-    logic wide;
-    logic b_scalar;
-    logic [SectorCntW-1:0] num_sectors;
-    sector_addr_t src_a;
-    sector_addr_t src_b;
-    sector_addr_t dst;
-    logic [63:0] scalar;
-  } walk_cmd_t;
 
   typedef struct packed {
     operand_e operand;
-    sector_addr_t base;
+    upper_t upper;
     port_sel_t offset;
   } walk_operand_t;
 
   typedef struct packed {
     entry_t entry;
-    operand_e operand;
-    sector_idx_t sector;
-    sector_addr_t addr;
     logic fill;
     logic ready_on_fill;
-  } visit_t;
+    logic two;
+    walk_operand_t first;
+    walk_operand_t second;
+    visit_t last;
+  } walk_cmd_t;
+
+  typedef struct packed {
+    entry_t entry;
+    logic fill;
+    tag_t tag;
+    sector_idx_t sector;
+    sector_addr_t addr;
+  } alloc_side_t;
 
   typedef struct packed {
     slot_idx_t slot;
@@ -107,466 +121,499 @@ module mpim_fetch_walker
   typedef struct packed {
     slot_idx_t slot;
     entry_t entry;
-    logic wide;
-    logic [63:0] scalar;
   } fill_job_t;
 
-  // walk pointer and command
-  walk_state_e state_q;
-  ptr_t walk_ptr_q;
-  entry_t walk_entry;
-  logic walk_has_work;
-  ptr_t walk_age;
-  ptr_t queue_fill;
-  logic walk_behind;
-  logic entry_live;
-  walk_cmd_t cmd_q;
-  logic run_live_q;
+  function automatic logic [QueueDepth-1:0] lowest_set(logic [QueueDepth-1:0] bits);
+    logic [QueueDepth-1:0] below;
+    below = bits << 1;
+    for (int unsigned shift = 1; shift < QueueDepth; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
 
-  assign walk_entry = walk_ptr_q[QueueIdxW-1:0];
-  assign walk_has_work = (walk_ptr_q != seq_tail_ptr_i);
-  assign walk_age = walk_ptr_q - seq_head_ptr_i;
-  assign queue_fill = seq_tail_ptr_i - seq_head_ptr_i;
+  function automatic entry_t encode_entry(logic [QueueDepth-1:0] onehot);
+    entry_t index;
+    index = '0;
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
+      index |= onehot[entry] ? entry_t'(entry) : '0;
+    end
+    return index;
+  endfunction
 
-  // an entry that did not run can be freed before every walker has skipped
-  // it, so a walker behind the head skips ahead without reading the table
-  assign walk_behind = (walk_age > queue_fill);
-  assign entry_live = run_live_q && !walk_behind;
+  // the first sector at this port, a borrow past the base port moves to the next round
+  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base);
+    logic [PortSelW:0] offset;
+    offset = {1'b0, port_sel_t'(Port)} - {1'b0, base[PortSelW-1:0]};
+    return '{
+        operand: operand,
+        upper: base[SectorAddrW-1:PortSelW] + upper_t'(offset[PortSelW]),
+        offset: offset[PortSelW-1:0]
+    };
+  endfunction
 
-  // operand order at this port
-  walk_operand_t first_q;
-  walk_operand_t second_q;
-  logic two_operands_q;
-  logic copy_cmd_q;
-  logic fill_cmd_q;
-  walk_operand_t operand_a;
-  walk_operand_t operand_b;
-  walk_operand_t operand_d;
+  // sectors of one operand at this port, offset + r * NumPorts below the count
+  function automatic round_count_t port_sectors(port_sel_t offset,
+                                                logic [SectorCntW-1:0] sectors);
+    logic [SectorCntW-1:0] span;
+    span = sectors - SectorCntW'(offset) - 1'b1;
+    return (SectorCntW'(offset) < sectors) ? round_count_t'(span >> PortSelW) + 1'b1 : '0;
+  endfunction
 
-  assign operand_a = '{
-          operand: OperandA,
-          base: cmd_q.src_a,
-          offset: port_sel_t'(Port) - cmd_q.src_a[PortSelW-1:0]
+  // next command with work here, oldest first
+  logic [QueueDepth-1:0] todo_q;
+  logic [QueueDepth-1:0] candidate;
+  logic [QueueDepth-1:0] candidate_young;
+  logic [QueueDepth-1:0] candidate_onehot;
+  logic candidate_any;
+  entry_t candidate_entry;
+  logic pick_valid_q;
+  entry_t pick_entry_q;
+  logic pick_load;
+  logic cur_take;
+
+  assign candidate = todo_q & fetch_entry_visible_i & fetch_entry_work_i & fetch_entry_run_i;
+  assign candidate_young = candidate & fetch_entry_from_head_i;
+  assign candidate_onehot = lowest_set((candidate_young != '0) ? candidate_young : candidate);
+  assign candidate_any = (candidate != '0);
+  assign candidate_entry = encode_entry(candidate_onehot);
+  assign pick_load = !pick_valid_q || cur_take;
+
+  // an entry is armed while it is not visible, so a reused entry starts afresh
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      todo_q <= '1;
+    end else begin
+      for (int entry = 0; entry < QueueDepth; entry++) begin
+        if (!fetch_entry_visible_i[entry]) begin
+          todo_q[entry] <= 1'b1;
+        end else if (pick_load && candidate_onehot[entry]) begin
+          todo_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_entry_q <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= candidate_any;
+      pick_entry_q <= candidate_entry;
+    end
+  end
+
+  // fields of the picked command at this port
+  walk_cmd_t pick_cmd;
+  walk_operand_t pick_a;
+  walk_operand_t pick_b;
+  round_count_t pick_a_sectors;
+  round_count_t pick_b_sectors;
+  logic pick_b_first;
+  logic [SectorCntW-1:0] pick_sectors;
+
+  assign pick_sectors = fetch_entry_sectors_i[pick_entry_q];
+  assign pick_a = place_operand(fetch_entry_fill_i[pick_entry_q] ? OperandD : OperandA,
+                                fetch_entry_first_base_i[pick_entry_q]);
+  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q]);
+  assign pick_a_sectors = port_sectors(pick_a.offset, pick_sectors);
+  assign pick_b_sectors = fetch_entry_two_i[pick_entry_q] ? port_sectors(pick_b.offset, pick_sectors)
+                                                          : '0;
+  assign pick_b_first = fetch_entry_two_i[pick_entry_q] && (pick_b.offset < pick_a.offset);
+
+  assign pick_cmd = '{
+          entry: pick_entry_q,
+          fill: fetch_entry_fill_i[pick_entry_q],
+          ready_on_fill: fetch_entry_ready_on_fill_i[pick_entry_q],
+          two: fetch_entry_two_i[pick_entry_q],
+          first: pick_b_first ? pick_b : pick_a,
+          second: pick_b_first ? pick_a : pick_b,
+          last: visit_t'(pick_a_sectors) + visit_t'(pick_b_sectors) - 1'b1
       };
-  assign operand_b = '{
-          operand: OperandB,
-          base: cmd_q.src_b,
-          offset: port_sel_t'(Port) - cmd_q.src_b[PortSelW-1:0]
-      };
-  assign operand_d = '{
-          operand: OperandD,
-          base: cmd_q.dst,
-          offset: port_sel_t'(Port) - cmd_q.dst[PortSelW-1:0]
-      };
 
-  // visit sequence
-  logic [RoundBits:0] round_q;
-  logic phase_q;
-  walk_operand_t current;
-  logic [SectorCntW-1:0] current_index;
-  logic current_in_range;
-  logic visit_valid_q;
+  // current command and its visits
+  logic cur_valid_q;
+  walk_cmd_t cur_q;
   visit_t visit_q;
-  logic visit_free;
-  logic walk_start;
-  logic walk_advance;
+  logic cur_run;
+  logic cur_wait;
+  logic visit_phase;
+  port_round_t visit_round;
+  walk_operand_t visit_operand;
+  sector_idx_t visit_sector;
+  sector_addr_t visit_addr;
+  logic visit_last;
+  logic alloc_load;
+  logic cur_drop;
+
+  assign cur_run = fetch_entry_run_i[cur_q.entry];
+  assign cur_wait = seq_src_wait_i[cur_q.entry] && !cur_q.fill;
+  assign visit_phase = cur_q.two && visit_q[0];
+  assign visit_round = cur_q.two ? port_round_t'(visit_q >> 1) : port_round_t'(visit_q);
+  assign visit_operand = visit_phase ? cur_q.second : cur_q.first;
+  assign visit_sector = {visit_round, visit_operand.offset};
+  assign visit_addr = {visit_operand.upper + upper_t'(visit_round), port_sel_t'(Port)};
+  assign visit_last = (visit_q == cur_q.last);
+  assign cur_drop = cur_valid_q && !cur_run;
+  assign cur_take = !cur_valid_q || cur_drop || (alloc_load && visit_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      visit_q <= '0;
+    end else if (cur_take) begin
+      cur_valid_q <= pick_valid_q;
+      visit_q <= '0;
+    end else if (alloc_load) begin
+      visit_q <= visit_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cur_take && pick_valid_q) begin
+      cur_q <= pick_cmd;
+    end
+  end
+
+  // resources are taken when the request is raised, so that a raised
+  // request never has to be withdrawn
+  logic alloc_valid_q;
+  slot_alloc_t alloc_q;
+  alloc_side_t alloc_side_q;
   logic alloc_fire;
-
-  assign current = phase_q ? second_q : first_q;
-  assign current_index = {round_q, current.offset};
-  assign current_in_range = (current_index < cmd_q.num_sectors);
-  assign visit_free = !visit_valid_q || alloc_fire;
-  assign walk_start = (state_q == WalkSeek) && walk_has_work && !walk_behind;
-
-  always_comb begin
-    walk_advance = 1'b0;
-    if (state_q == WalkSeek) begin
-      walk_advance = walk_behind;
-    end else if (state_q == WalkPrep) begin
-      walk_advance = walk_behind || !cmd_q.run || (cmd_q.num_sectors == '0);
-    end else if (state_q == WalkVisit) begin
-      walk_advance = !entry_live || (visit_free && !current_in_range);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= WalkSeek;
-      walk_ptr_q <= '0;
-    end else begin
-      unique case (state_q)
-        WalkSeek: begin
-          if (walk_start) begin
-            state_q <= WalkPrep;
-          end
-        end
-        WalkPrep: begin
-          state_q <= walk_advance ? WalkSeek : WalkVisit;
-        end
-        WalkVisit: begin
-          if (walk_advance) begin
-            state_q <= WalkSeek;
-          end
-        end
-        default: begin
-          state_q <= WalkSeek;
-        end
-      endcase
-      if (walk_advance) begin
-        walk_ptr_q <= walk_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_live_q <= 1'b0;
-    end else begin
-      run_live_q <= seq_cmd_table_i[walk_entry].run;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_start) begin
-      cmd_q <= '{
-          run: seq_cmd_table_i[walk_entry].run,
-          opcode: seq_cmd_table_i[walk_entry].opcode,
-          wide: type_is_wide(seq_cmd_table_i[walk_entry].etype),
-          b_scalar: seq_cmd_table_i[walk_entry].b_scalar,
-          num_sectors: seq_cmd_table_i[walk_entry].num_sectors,
-          src_a: seq_cmd_table_i[walk_entry].src_a,
-          src_b: seq_cmd_table_i[walk_entry].src_b,
-          dst: seq_cmd_table_i[walk_entry].dst,
-          scalar: seq_cmd_table_i[walk_entry].scalar
-      };
-    end
-  end
-
-  // command class
-  logic reads_b_vector;
-
-  assign reads_b_vector = op_reads_b_vector(cmd_q.opcode, cmd_q.b_scalar);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_cmd_q <= 1'b0;
-      fill_cmd_q <= 1'b0;
-      two_operands_q <= 1'b0;
-    end else if (state_q == WalkPrep) begin
-      copy_cmd_q <= (cmd_q.opcode == OpCopy);
-      fill_cmd_q <= (cmd_q.opcode == OpFill);
-      two_operands_q <= reads_b_vector;
-    end
-  end
-
-  // ascending sector order, the lower offset first within a round
-  always_ff @(posedge clk_i) begin
-    if (state_q == WalkPrep) begin
-      second_q <= operand_b;
-      if (cmd_q.opcode == OpFill) begin
-        first_q <= operand_d;
-      end else if (reads_b_vector && (operand_b.offset < operand_a.offset)) begin
-        first_q  <= operand_b;
-        second_q <= operand_a;
-      end else begin
-        first_q <= operand_a;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_q <= '0;
-      phase_q <= 1'b0;
-    end else if (state_q == WalkPrep) begin
-      round_q <= '0;
-      phase_q <= 1'b0;
-    end else if ((state_q == WalkVisit) && visit_free && current_in_range) begin
-      phase_q <= two_operands_q && !phase_q;
-      if (!two_operands_q || phase_q) begin
-        round_q <= round_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      visit_valid_q <= 1'b0;
-    end else if ((state_q == WalkVisit) && !entry_live) begin
-      visit_valid_q <= 1'b0;
-    end else if (visit_free) begin
-      visit_valid_q <= (state_q == WalkVisit) && current_in_range;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (visit_free && (state_q == WalkVisit) && current_in_range) begin
-      visit_q <= '{
-          entry: walk_entry,
-          operand: current.operand,
-          sector: sector_idx_t'(current_index),
-          addr: current.base + sector_addr_t'(current_index),
-          fill: fill_cmd_q,
-          ready_on_fill: fill_cmd_q || copy_cmd_q
-      };
-    end
-  end
-
-  // read tags
-  logic [EngineReadTags-1:0] tag_busy_q;
-  tag_info_t [EngineReadTags-1:0] tag_info_q;
-  logic tag_available;
+  logic alloc_free;
+  logic alloc_run;
+  logic alloc_used;
+  logic resource_ready;
+  logic tag_ready;
+  logic ar_ready;
+  logic fill_job_ready;
+  logic [VaultReadTags-1:0] tag_busy_q;
+  tag_info_t [VaultReadTags-1:0] tag_info_q;
+  tag_count_t tag_count_q;
   tag_t tag_next;
+  logic [$clog2(ArDepth+1)-1:0] ar_count;
+  logic [$clog2(FillJobs+1)-1:0] fill_job_count;
+  logic ar_push;
+  logic fill_job_push;
 
-  assign tag_available = !(&tag_busy_q);
+  assign alloc_fire = alloc_valid_q && opbuf_fetch_alloc_ready_i;
+  assign alloc_free = !alloc_valid_q || alloc_fire;
+  assign alloc_run = fetch_entry_run_i[alloc_side_q.entry];
+  assign alloc_used = alloc_fire && alloc_run;
+  assign ar_push = alloc_used && !alloc_side_q.fill;
+  assign fill_job_push = alloc_used && alloc_side_q.fill;
+
+  assign tag_ready = (tag_count_q < fetch_tag_limit_i) && !(&tag_busy_q);
+  assign ar_ready = (32'(ar_count) + 32'(ar_push)) < ArDepth;
+  assign fill_job_ready = (32'(fill_job_count) + 32'(fill_job_push)) < FillJobs;
+  assign resource_ready = cur_q.fill ? fill_job_ready : (tag_ready && ar_ready);
+  assign alloc_load = cur_valid_q && cur_run && !cur_wait && alloc_free && resource_ready;
 
   always_comb begin
+    logic [VaultReadTags-1:0] free;
+    logic [VaultReadTags-1:0] below;
+    free = ~tag_busy_q;
+    below = free << 1;
+    for (int unsigned shift = 1; shift < VaultReadTags; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    free = free & ~below;
     tag_next = '0;
-    for (int tag = EngineReadTags - 1; tag >= 0; tag--) begin
-      if (!tag_busy_q[tag]) begin
-        tag_next = tag_t'(tag);
-      end
+    for (int unsigned tag = 0; tag < VaultReadTags; tag++) begin
+      tag_next |= free[tag] ? tag_t'(tag) : '0;
     end
   end
 
-  // allocation
-  logic ar_push_ready;
-  logic fill_job_push_ready;
-  logic alloc_resource;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+    end else if (alloc_free) begin
+      alloc_valid_q <= alloc_load;
+    end
+  end
 
-  assign alloc_resource = visit_q.fill ? fill_job_push_ready : (tag_available && ar_push_ready);
-  assign fetch_opbuf_alloc_valid_o = visit_valid_q && entry_live && alloc_resource;
-  assign alloc_fire = fetch_opbuf_alloc_valid_o && opbuf_fetch_alloc_ready_i;
-
-  // a late minimum is never younger than the true one, because walkers only
-  // move forward, so at worst no walker takes the reserve for a few cycles
-  assign walker_age_o = (walk_has_work && !walk_behind) ? walk_age : '1;
-  assign walker_ptr_o = walk_ptr_q;
-
-  assign fetch_opbuf_alloc_o = '{
-          cmd: cmd_idx_t'(visit_q.entry),
-          operand: visit_q.operand,
-          round: round_t'(visit_q.sector[SectorIdxW-1:PortSelW]),
-          use_reserve: fetch_oldest_valid_i && !walk_behind && (walk_ptr_q == fetch_oldest_ptr_i),
-          ready_on_fill: visit_q.ready_on_fill
+  always_ff @(posedge clk_i) begin
+    if (alloc_load) begin
+      alloc_q <= '{
+          cmd: cmd_idx_t'(cur_q.entry),
+          operand: visit_operand.operand,
+          round: round_t'(visit_round),
+          use_reserve: fetch_oldest_valid_i && (fetch_oldest_entry_i == cur_q.entry),
+          ready_on_fill: cur_q.ready_on_fill
       };
+      alloc_side_q <= '{
+          entry: cur_q.entry,
+          fill: cur_q.fill,
+          tag: tag_next,
+          sector: visit_sector,
+          addr: visit_addr
+      };
+    end
+  end
 
-  // ar queue
-  logic read_fire;
-  engine_rreq_t ar_push;
+  assign fetch_opbuf_alloc_valid_o = alloc_valid_q;
+  assign fetch_opbuf_alloc_o = alloc_q;
 
-  assign read_fire = alloc_fire && !visit_q.fill;
-  assign ar_push   = '{tag: engine_tag_t'(tag_next), sector: visit_q.addr};
+  // oldest of this walker's commands for the reserve
+  entry_t key_entry;
+  logic key_valid;
+
+  always_comb begin
+    key_entry = pick_entry_q;
+    if (alloc_valid_q) begin
+      key_entry = alloc_side_q.entry;
+    end else if (cur_valid_q) begin
+      key_entry = cur_q.entry;
+    end
+  end
+
+  assign key_valid = alloc_valid_q || cur_valid_q || pick_valid_q;
+  assign walker_key_o = {!key_valid, entry_t'(key_entry - fetch_head_index_i), key_entry};
+
+  // sector reads
+  engine_rreq_t ar_request;
+
+  assign ar_request = '{tag: engine_tag_t'(alloc_side_q.tag), sector: alloc_side_q.addr};
 
   mpim_fifo #(
     .data_t(engine_rreq_t),
-    .Depth (2)
+    .Depth (ArDepth)
   ) u_ar_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(read_fire),
-    .push_data_i (ar_push),
-    .push_ready_o(ar_push_ready),
+    .push_valid_i(ar_push),
+    .push_data_i (ar_request),
+    /* verilator lint_off PINCONNECTEMPTY */  // space is counted before the request
+    .push_ready_o(),
+    /* verilator lint_on PINCONNECTEMPTY */
     .pop_valid_o (fetch_vp_ar_valid_o),
     .pop_data_o  (fetch_vp_ar_o),
     .pop_ready_i (vp_fetch_ar_ready_i),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+    .count_o     (ar_count)
+  );
+
+  // read data skid, then the tag lookup
+  logic skid_valid;
+  engine_rdata_t skid_beat;
+  logic skid_pop;
+  logic fill_free;
+  tag_t skid_tag;
+  tag_info_t skid_info;
+  logic read_done;
+  logic read_err;
+  err_key_t read_err_key;
+
+  mpim_fifo #(
+    .data_t(engine_rdata_t),
+    .Depth (SkidDepth)
+  ) u_r_skid (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(vp_fetch_r_valid_i),
+    .push_data_i (vp_fetch_r_i),
+    .push_ready_o(fetch_vp_r_ready_o),
+    .pop_valid_o (skid_valid),
+    .pop_data_o  (skid_beat),
+    .pop_ready_i (fill_free),
+    /* verilator lint_off PINCONNECTEMPTY */  // ready comes from the fill level inside
     .count_o     ()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // read data, one register then the tag lookup
-  logic r_valid_q;
-  engine_rdata_t r_q;
-  tag_t r_tag;
-  tag_info_t r_info;
-  logic r_done;
+  assign skid_pop = skid_valid && fill_free;
+  assign skid_tag = tag_t'(skid_beat.tag);
+  assign skid_info = tag_info_q[skid_tag];
+  assign read_done = skid_pop && skid_beat.last;
+  assign read_err = skid_info.err || skid_beat.err;
+  assign read_err_key = {1'b0, skid_info.sector, skid_info.operand_b};
 
-  assign r_tag  = tag_t'(r_q.tag);
-  assign r_info = tag_info_q[r_tag];
-  assign r_done = r_valid_q && r_q.last;
+  // read tags
+  logic tag_claim;
+  logic tag_cancel;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= vp_fetch_r_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (vp_fetch_r_valid_i) begin
-      r_q <= vp_fetch_r_i;
-    end
-  end
+  assign tag_claim = alloc_load && !cur_q.fill;
+  assign tag_cancel = alloc_fire && !alloc_run && !alloc_side_q.fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_busy_q <= '0;
+      tag_busy_q  <= '0;
+      tag_count_q <= '0;
     end else begin
-      for (int tag = 0; tag < EngineReadTags; tag++) begin
-        if (read_fire && (tag_next == tag_t'(tag))) begin
+      for (int tag = 0; tag < VaultReadTags; tag++) begin
+        if (tag_claim && (tag_next == tag_t'(tag))) begin
           tag_busy_q[tag] <= 1'b1;
-        end else if (r_done && (r_tag == tag_t'(tag))) begin
+        end else if ((tag_cancel && (alloc_side_q.tag == tag_t'(tag)))
+                     || (read_done && (skid_tag == tag_t'(tag)))) begin
           tag_busy_q[tag] <= 1'b0;
         end
       end
+      tag_count_q <= tag_count_q + tag_count_t'(tag_claim) - tag_count_t'(tag_cancel)
+                   - tag_count_t'(read_done);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int tag = 0; tag < EngineReadTags; tag++) begin
-      if (read_fire && (tag_next == tag_t'(tag))) begin
+    for (int tag = 0; tag < VaultReadTags; tag++) begin
+      if (ar_push && (alloc_side_q.tag == tag_t'(tag))) begin
         tag_info_q[tag] <= '{
             slot: opbuf_fetch_alloc_slot_i,
-            entry: visit_q.entry,
-            operand_b: (visit_q.operand == OperandB),
-            sector: visit_q.sector,
+            entry: alloc_side_q.entry,
+            operand_b: (alloc_q.operand == OperandB),
+            sector: alloc_side_q.sector,
             beat: '0,
             err: 1'b0
         };
-      end else if (r_valid_q && (r_tag == tag_t'(tag))) begin
+      end else if (skid_pop && (skid_tag == tag_t'(tag))) begin
         tag_info_q[tag].beat <= tag_info_q[tag].beat + 1'b1;
-        tag_info_q[tag].err  <= tag_info_q[tag].err || r_q.err;
+        tag_info_q[tag].err  <= tag_info_q[tag].err || skid_beat.err;
       end
     end
   end
 
+  assign walker_tags_held_o = tag_count_q;
+  assign walker_tag_claim_o = tag_claim;
+
   // fill pattern jobs
-  fill_job_t fill_job_push;
-  fill_job_t fill_job;
   logic fill_job_valid;
-  logic fill_beat_fire;
-  logic fill_done;
+  fill_job_t fill_job;
+  logic fill_job_beat;
+  logic fill_job_done;
   beat_idx_t fill_beat_q;
   beat_data_t fill_pattern;
+  logic [63:0] fill_scalar;
+  fill_job_t fill_job_new;
 
-  assign fill_job_push = '{
-          slot: opbuf_fetch_alloc_slot_i,
-          entry: visit_q.entry,
-          wide: cmd_q.wide,
-          scalar: cmd_q.scalar
-      };
-  assign fill_beat_fire = fill_job_valid && !r_valid_q;
-  assign fill_done = fill_beat_fire && (fill_beat_q == beat_idx_t'(BeatsPerSector - 1));
-  assign fill_pattern = fill_job.wide ? {(VaultDataW / 64) {fill_job.scalar}}
-                                      : {(VaultDataW / 32) {fill_job.scalar[31:0]}};
+  assign fill_job_new = '{slot: opbuf_fetch_alloc_slot_i, entry: alloc_side_q.entry};
+
+  assign fill_job_beat = fill_job_valid && fill_free && !skid_valid;
+  assign fill_job_done = fill_job_beat && (fill_beat_q == beat_idx_t'(BeatsPerSector - 1));
+  assign fill_scalar = fetch_entry_scalar_i[fill_job.entry];
+  assign fill_pattern = fetch_entry_wide_i[fill_job.entry] ? {(VaultDataW / 64) {fill_scalar}}
+                                                           : {(VaultDataW / 32) {fill_scalar[31:0]}};
 
   mpim_fifo #(
     .data_t(fill_job_t),
     .Depth (FillJobs)
-  ) u_fill_fifo (
+  ) u_fill_jobs (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(alloc_fire && visit_q.fill),
-    .push_data_i (fill_job_push),
-    .push_ready_o(fill_job_push_ready),
+    .push_valid_i(fill_job_push),
+    .push_data_i (fill_job_new),
+    /* verilator lint_off PINCONNECTEMPTY */  // space is counted before the request
+    .push_ready_o(),
+    /* verilator lint_on PINCONNECTEMPTY */
     .pop_valid_o (fill_job_valid),
     .pop_data_o  (fill_job),
-    .pop_ready_i (fill_done),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .pop_ready_i (fill_job_done),
+    .count_o     (fill_job_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_beat_q <= '0;
-    end else if (fill_beat_fire) begin
+    end else if (fill_job_beat) begin
       fill_beat_q <= fill_beat_q + 1'b1;
     end
   end
 
-  // fill port, vault data first
+  // fill port, read data first
   logic fill_valid_q;
-  slot_fill_t fill_out_q;
+  slot_fill_t fill_q;
+  entry_t fill_entry_q;
+  logic fill_fire;
+
+  assign fill_free = !fill_valid_q || opbuf_fetch_fill_ready_i;
+  assign fill_fire = fill_valid_q && opbuf_fetch_fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= 1'b0;
-    end else begin
-      fill_valid_q <= r_valid_q || fill_job_valid;
+    end else if (fill_free) begin
+      fill_valid_q <= skid_valid || fill_job_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_q) begin
-      fill_out_q <= '{slot: r_info.slot, beat: r_info.beat, data: r_q.data, last: r_q.last};
-    end else if (fill_job_valid) begin
-      fill_out_q <= '{
+    if (skid_pop) begin
+      fill_q <= '{slot: skid_info.slot, beat: skid_info.beat, data: skid_beat.data, last: skid_beat.last};
+      fill_entry_q <= skid_info.entry;
+    end else if (fill_job_beat) begin
+      fill_q <= '{
           slot: fill_job.slot,
           beat: fill_beat_q,
           data: fill_pattern,
           last: (fill_beat_q == beat_idx_t'(BeatsPerSector - 1))
       };
+      fill_entry_q <= fill_job.entry;
     end
   end
 
   assign fetch_opbuf_fill_valid_o = fill_valid_q;
-  assign fetch_opbuf_fill_o = fill_out_q;
+  assign fetch_opbuf_fill_o = fill_q;
 
   // per-entry outstanding sectors and first read error
-  count_t [QueueDepth-1:0] pending_q;
+  pending_t [QueueDepth-1:0] pending_q;
   logic [QueueDepth-1:0] err_valid_q;
   err_key_t [QueueDepth-1:0] err_key_q;
-  logic [QueueDepth-1:0] entry_clear;
-  logic [QueueDepth-1:0] entry_inc;
-  logic [QueueDepth-1:0] entry_dec;
-  logic [QueueDepth-1:0] entry_err;
-  err_key_t r_err_key;
-
-  assign r_err_key = {1'b0, r_info.sector, r_info.operand_b};
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
-    assign entry_clear[entry] = walk_start && (walk_entry == entry_t'(entry));
-    assign entry_inc[entry] = alloc_fire && (visit_q.entry == entry_t'(entry));
-    assign entry_dec[entry] = (r_done && (r_info.entry == entry_t'(entry)))
-                              || (fill_done && (fill_job.entry == entry_t'(entry)));
-    assign entry_err[entry] = r_done && (r_info.err || r_q.err) && (r_info.entry == entry_t'(entry))
-                              && (!err_valid_q[entry] || (r_err_key < err_key_q[entry]));
+    logic pending_inc;
+    logic pending_dec;
+    logic err_take;
+
+    assign pending_inc = alloc_used && (alloc_side_q.entry == entry_t'(entry));
+    assign pending_dec = fill_fire && fill_q.last && (fill_entry_q == entry_t'(entry));
+
+    // a cancelled command raises no error of its own
+    assign err_take = read_done && read_err && (skid_info.entry == entry_t'(entry))
+                      && fetch_entry_run_i[entry]
+                      && (!err_valid_q[entry] || (read_err_key < err_key_q[entry]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        pending_q[entry]   <= '0;
+        pending_q[entry] <= '0;
+      end else if (pending_inc != pending_dec) begin
+        pending_q[entry] <= pending_inc ? pending_q[entry] + 1'b1 : pending_q[entry] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         err_valid_q[entry] <= 1'b0;
         err_key_q[entry]   <= '1;
-      end else if (entry_clear[entry]) begin
-        pending_q[entry]   <= '0;
+      end else if (!fetch_entry_visible_i[entry]) begin
         err_valid_q[entry] <= 1'b0;
         err_key_q[entry]   <= '1;
-      end else begin
-        if (entry_inc[entry] != entry_dec[entry]) begin
-          pending_q[entry] <= entry_inc[entry] ? pending_q[entry] + 1'b1 : pending_q[entry] - 1'b1;
-        end
-        if (entry_err[entry]) begin
-          err_valid_q[entry] <= 1'b1;
-          err_key_q[entry]   <= r_err_key;
-        end
+      end else if (err_take) begin
+        err_valid_q[entry] <= 1'b1;
+        err_key_q[entry]   <= read_err_key;
       end
     end
   end
 
-  // progress seen from this port, valid for visible entries only
-  ptr_t walk_progress;
-  logic [QueueDepth-1:0] passed;
-  logic [QueueDepth-1:0] reached;
+  // progress seen from this port. Both are held back for the first cycle of
+  // a reused entry, because its todo bit and error are cleared one cycle late.
   logic [QueueDepth-1:0] done_q;
   err_key_t [QueueDepth-1:0] err_out_q;
 
-  assign walk_progress = walk_behind ? '0 : walk_age;
-
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_progress
-    assign passed[entry] = ({1'b0, fetch_entry_age_i[entry]} < walk_progress);
-    assign reached[entry] = passed[entry]
-                            || ((state_q != WalkSeek) && !walk_behind && (walk_entry == entry_t'(entry)));
+    logic busy;
+
+    assign busy = (todo_q[entry] && fetch_entry_work_i[entry] && fetch_entry_run_i[entry])
+                  || (pick_valid_q && (pick_entry_q == entry_t'(entry)))
+                  || (cur_valid_q && (cur_q.entry == entry_t'(entry)))
+                  || (alloc_valid_q && (alloc_side_q.entry == entry_t'(entry)))
+                  || (pending_q[entry] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         done_q[entry] <= 1'b0;
         err_out_q[entry] <= '1;
       end else begin
-        done_q[entry] <= passed[entry] && (pending_q[entry] == '0);
-        err_out_q[entry] <= (reached[entry] && err_valid_q[entry]) ? err_key_q[entry] : '1;
+        done_q[entry] <= !busy && fetch_entry_visible_i[entry];
+        err_out_q[entry] <= (err_valid_q[entry] && fetch_entry_visible_i[entry]) ? err_key_q[entry] : '1;
       end
     end
   end
@@ -575,8 +622,8 @@ module mpim_fetch_walker
   assign walker_err_key_o = err_out_q;
 
   // stalls
-  assign walker_tag_stall_o = visit_valid_q && entry_live && !visit_q.fill
-                              && !(tag_available && ar_push_ready);
-  assign walker_slot_stall_o = fetch_opbuf_alloc_valid_o && !opbuf_fetch_alloc_ready_i;
+  assign walker_tag_stall_o = cur_valid_q && cur_run && !cur_wait && !cur_q.fill
+                              && !(tag_ready && ar_ready);
+  assign walker_slot_stall_o = alloc_valid_q && !opbuf_fetch_alloc_ready_i;
 
 endmodule
