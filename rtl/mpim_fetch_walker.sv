@@ -593,8 +593,8 @@ module mpim_fetch_walker
     end
   end
 
-  // progress seen from this port. Both are held back for the first cycle of
-  // a reused entry, because its todo bit and error are cleared one cycle late.
+  // progress seen from this port, held back in the first cycle of a reused
+  // entry because its todo bit and error clear one cycle late
   logic [QueueDepth-1:0] done_q;
   err_key_t [QueueDepth-1:0] err_out_q;
 
