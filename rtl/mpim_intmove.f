@@ -13,10 +13,10 @@ rtl/mpim_min_tree.sv
 rtl/mpim_entry_reduce.sv
 rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
+rtl/mpim_opbuf_arb.sv
+rtl/mpim_opbuf_fill_skid.sv
 rtl/mpim_opbuf_slot_table.sv
 rtl/mpim_opbuf_bank.sv
-rtl/mpim_opbuf_access_xbar.sv
-rtl/mpim_opbuf_lookup_xbar.sv
 rtl/mpim_opbuf.sv
 rtl/mpim_lanes_alu.sv
 rtl/mpim_lanes_lookup.sv

@@ -52,97 +52,119 @@ module mpim_opbuf
 
   // fill handshake, flush of a command's slots
   output logic     [NumPorts-1:0] opbuf_fetch_fill_ready_o,
-  input  logic                   seq_opbuf_flush_valid_i,
-  input  cmd_idx_t               seq_opbuf_flush_cmd_i
+  input  logic                    seq_opbuf_flush_valid_i,
+  input  cmd_idx_t                seq_opbuf_flush_cmd_i
 );
 
-  localparam int unsigned NumSubBanks = 4;
+  localparam int unsigned NumLaneReads = 2 * NumLaneSlices;
+  localparam int unsigned NumReaders = NumLaneReads + NumPorts;
+  localparam int unsigned NumReadKinds = 3;
+  localparam int unsigned KindA = 0;
+  localparam int unsigned KindB = 1;
+  localparam int unsigned KindWb = 2;
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank);
-  localparam int unsigned RowW = BankSlotW + 1;
+  localparam int unsigned BankW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
-  // sub-bank accesses and slot table events
-  logic             [NumPorts-1:0][NumSubBanks-1:0]                ram_req;
-  logic             [NumPorts-1:0][NumSubBanks-1:0]                ram_write;
-  logic             [NumPorts-1:0][NumSubBanks-1:0][     RowW-1:0] ram_row;
-  beat_data_t       [NumPorts-1:0][NumSubBanks-1:0]                ram_wdata;
-  beat_data_t       [NumPorts-1:0][NumSubBanks-1:0]                ram_rdata;
-  logic             [NumPorts-1:0]                                 fill_valid;
-  logic             [NumPorts-1:0][  BankSlotW-1:0]                fill_slot;
-  logic             [NumPorts-1:0]                                 fill_last;
-  logic             [NumPorts-1:0][NumSubBanks-1:0]                access_valid;
-  logic             [NumPorts-1:0][NumSubBanks-1:0]                access_write;
-  logic             [NumPorts-1:0][NumSubBanks-1:0]                access_release;
-  logic             [NumPorts-1:0][NumSubBanks-1:0][BankSlotW-1:0] access_slot;
+  // per-bank requests and grants
+  logic       [     NumPorts-1:0][ NumLaneReads-1:0] lane_rd_req;
+  logic       [     NumPorts-1:0][ NumLaneReads-1:0] lane_rd_grant;
+  logic       [     NumPorts-1:0][NumLaneSlices-1:0] lane_wr_req;
+  logic       [     NumPorts-1:0][NumLaneSlices-1:0] lane_wr_grant;
+  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_rd_req;
+  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_rd_grant;
+  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_lookup_req;
+  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_lookup_grant;
+  slot_idx_t  [NumLaneSlices-1:0]                    lane_wr_slot;
+  beat_idx_t  [NumLaneSlices-1:0]                    lane_wr_beat;
+  beat_data_t [NumLaneSlices-1:0]                    writer_data_q;
 
-  logic             [NumPorts-1:0]                                 lookup_valid;
-  cmd_idx_t         [NumPorts-1:0]                                 lookup_cmd;
-  operand_e         [NumPorts-1:0]                                 lookup_operand;
-  round_t           [NumPorts-1:0]                                 lookup_round;
-  slot_lookup_rsp_t [NumPorts-1:0]                                 lookup_rsp;
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumPorts; bank++) begin
+      for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+        lane_rd_req[bank][reader] = lanes_opbuf_rd_valid_i[reader]
+                                 && (lanes_opbuf_rd_i[reader].bank == port_idx_t'(bank));
+      end
+      for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+        lane_wr_req[bank][writer] = lanes_opbuf_wr_valid_i[writer]
+                                 && (lanes_opbuf_wr_i[writer].bank == port_idx_t'(bank));
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        wb_rd_req[bank][port] = wb_opbuf_rd_valid_i[port]
+                             && (wb_opbuf_rd_i[port].bank == port_idx_t'(bank));
+        wb_lookup_req[bank][port] = wb_opbuf_lookup_valid_i[port]
+                                 && (wb_opbuf_lookup_i[port].bank == port_idx_t'(bank));
+      end
+    end
+  end
 
-  mpim_opbuf_access_xbar #(
-    .NumPorts(NumPorts),
-    .SlotsPerBank(SlotsPerBank)
-  ) u_access_xbar (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .fill_valid_i(fetch_opbuf_fill_valid_i),
-    .fill_i(fetch_opbuf_fill_i),
-    .lane_rd_valid_i(lanes_opbuf_rd_valid_i),
-    .lane_rd_i(lanes_opbuf_rd_i),
-    .lane_rd_ready_o(opbuf_lanes_rd_ready_o),
-    .lane_rd_valid_o(opbuf_lanes_rd_valid_o),
-    .lane_rd_data_o(opbuf_lanes_rd_data_o),
-    .lane_wr_valid_i(lanes_opbuf_wr_valid_i),
-    .lane_wr_i(lanes_opbuf_wr_i),
-    .lane_wr_ready_o(opbuf_lanes_wr_ready_o),
-    .wb_rd_valid_i(wb_opbuf_rd_valid_i),
-    .wb_rd_i(wb_opbuf_rd_i),
-    .wb_rd_ready_o(opbuf_wb_rd_ready_o),
-    .wb_rd_valid_o(opbuf_wb_rd_valid_o),
-    .wb_rd_data_o(opbuf_wb_rd_data_o),
-    .ram_req_o(ram_req),
-    .ram_write_o(ram_write),
-    .ram_row_o(ram_row),
-    .ram_wdata_o(ram_wdata),
-    .ram_rdata_i(ram_rdata),
-    .fill_valid_o(fill_valid),
-    .fill_slot_o(fill_slot),
-    .fill_last_o(fill_last),
-    .access_valid_o(access_valid),
-    .access_write_o(access_write),
-    .access_release_o(access_release),
-    .access_slot_o(access_slot)
-  );
+  always_comb begin
+    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+      lane_wr_slot[writer] = lanes_opbuf_wr_i[writer].slot;
+      lane_wr_beat[writer] = lanes_opbuf_wr_i[writer].beat;
+    end
+  end
 
-  mpim_opbuf_lookup_xbar #(
-    .NumPorts(NumPorts)
-  ) u_lookup_xbar (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .lane_valid_i(lanes_opbuf_lookup_valid_i),
-    .lane_i(lanes_opbuf_lookup_i),
-    .lane_ready_o(opbuf_lanes_lookup_ready_o),
-    .lane_rsp_valid_o(opbuf_lanes_lookup_rsp_valid_o),
-    .lane_rsp_o(opbuf_lanes_lookup_rsp_o),
-    .wb_valid_i(wb_opbuf_lookup_valid_i),
-    .wb_i(wb_opbuf_lookup_i),
-    .wb_ready_o(opbuf_wb_lookup_ready_o),
-    .wb_rsp_valid_o(opbuf_wb_lookup_rsp_valid_o),
-    .wb_rsp_o(opbuf_wb_lookup_rsp_o),
-    .bank_valid_o(lookup_valid),
-    .bank_cmd_o(lookup_cmd),
-    .bank_operand_o(lookup_operand),
-    .bank_round_o(lookup_round),
-    .bank_rsp_i(lookup_rsp)
-  );
+  // readies, a request names one bank
+  always_comb begin
+    opbuf_lanes_rd_ready_o = '0;
+    opbuf_lanes_wr_ready_o = '0;
+    opbuf_wb_rd_ready_o = '0;
+    opbuf_wb_lookup_ready_o = '0;
+    for (int unsigned bank = 0; bank < NumPorts; bank++) begin
+      opbuf_lanes_rd_ready_o |= lane_rd_grant[bank];
+      opbuf_lanes_wr_ready_o |= lane_wr_grant[bank];
+      opbuf_wb_rd_ready_o |= wb_rd_grant[bank];
+      opbuf_wb_lookup_ready_o |= wb_lookup_grant[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+      if (opbuf_lanes_wr_ready_o[writer]) begin
+        writer_data_q[writer] <= lanes_opbuf_wr_i[writer].data;
+      end
+    end
+  end
+
+  // Each bank has a lookup port per lane requester, so lane lookups are
+  // never refused and their keys are registered before the map read.
+  logic         [1:0] lane_lookup_valid_q;
+  slot_lookup_t [1:0] lane_lookup_q;
+
+  assign opbuf_lanes_lookup_ready_o = '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_lookup_valid_q <= '0;
+    end else begin
+      lane_lookup_valid_q <= lanes_opbuf_lookup_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (lanes_opbuf_lookup_valid_i[lane]) begin
+        lane_lookup_q[lane] <= lanes_opbuf_lookup_i[lane];
+      end
+    end
+  end
 
   // banks
+  beat_data_t       [NumPorts-1:0][NumReadKinds-1:0] bank_rd_data;
+  slot_lookup_rsp_t [NumPorts-1:0][             1:0] bank_lane_lookup_rsp;
+  slot_lookup_rsp_t [NumPorts-1:0]                   bank_wb_lookup_rsp;
+
   for (genvar bank = 0; bank < NumPorts; bank++) begin : g_bank
     logic result_ready_valid;
+    logic [1:0] lane_lookup_valid;
 
     assign result_ready_valid = lanes_opbuf_result_ready_valid_i
                              && (lanes_opbuf_result_ready_i.bank == port_idx_t'(bank));
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane_lookup
+      assign lane_lookup_valid[lane] = lane_lookup_valid_q[lane]
+                                    && (lane_lookup_q[lane].bank == port_idx_t'(bank));
+    end
 
     mpim_opbuf_bank #(
       .NumPorts(NumPorts),
@@ -156,33 +178,155 @@ module mpim_opbuf
       .alloc_i(fetch_opbuf_alloc_i[bank]),
       .alloc_ready_o(opbuf_fetch_alloc_ready_o[bank]),
       .alloc_slot_o(opbuf_fetch_alloc_slot_o[bank]),
-      .ram_req_i(ram_req[bank]),
-      .ram_write_i(ram_write[bank]),
-      .ram_row_i(ram_row[bank]),
-      .ram_wdata_i(ram_wdata[bank]),
-      .ram_rdata_o(ram_rdata[bank]),
-      .fill_valid_i(fill_valid[bank]),
-      .fill_slot_i(fill_slot[bank]),
-      .fill_last_i(fill_last[bank]),
-      .access_valid_i(access_valid[bank]),
-      .access_write_i(access_write[bank]),
-      .access_release_i(access_release[bank]),
-      .access_slot_i(access_slot[bank]),
+      .fill_valid_i(fetch_opbuf_fill_valid_i[bank]),
+      .fill_i(fetch_opbuf_fill_i[bank]),
+      .fill_ready_o(opbuf_fetch_fill_ready_o[bank]),
+      .flush_valid_i(seq_opbuf_flush_valid_i),
+      .flush_cmd_i(seq_opbuf_flush_cmd_i),
+      .lane_rd_req_i(lane_rd_req[bank]),
+      .lane_rd_i(lanes_opbuf_rd_i),
+      .lane_rd_grant_o(lane_rd_grant[bank]),
+      .lane_wr_req_i(lane_wr_req[bank]),
+      .lane_wr_slot_i(lane_wr_slot),
+      .lane_wr_beat_i(lane_wr_beat),
+      .lane_wr_grant_o(lane_wr_grant[bank]),
+      .lane_wr_data_i(writer_data_q),
       .result_ready_valid_i(result_ready_valid),
       .result_ready_slot_i(lanes_opbuf_result_ready_i.slot[BankSlotW-1:0]),
-      .lookup_valid_i(lookup_valid[bank]),
-      .lookup_cmd_i(lookup_cmd[bank]),
-      .lookup_operand_i(lookup_operand[bank]),
-      .lookup_round_i(lookup_round[bank]),
-      .lookup_rsp_o(lookup_rsp[bank])
+      .wb_rd_req_i(wb_rd_req[bank]),
+      .wb_rd_i(wb_opbuf_rd_i),
+      .wb_rd_grant_o(wb_rd_grant[bank]),
+      .lane_lookup_valid_i(lane_lookup_valid),
+      .lane_lookup_i(lane_lookup_q),
+      .lane_lookup_rsp_o(bank_lane_lookup_rsp[bank]),
+      .wb_lookup_req_i(wb_lookup_req[bank]),
+      .wb_lookup_i(wb_opbuf_lookup_i),
+      .wb_lookup_grant_o(wb_lookup_grant[bank]),
+      .wb_lookup_rsp_o(bank_wb_lookup_rsp[bank]),
+      .rd_data_o(bank_rd_data[bank])
     );
   end
 
-  assign opbuf_fetch_fill_ready_o = '1;
+  // read return, bank index carried to the stage that selects the bank
+  logic [NumReaders-1:0] reader_grant;
+  buf_rreq_t [NumReaders-1:0] reader_req;
+  logic [NumReaders-1:0] return_valid_s1_q;
+  logic [NumReaders-1:0] return_valid_s2_q;
+  logic [NumReaders-1:0] return_valid_s3_q;
+  logic [NumReaders-1:0] return_valid_q;
+  logic [NumReaders-1:0][BankW-1:0] return_bank_s1_q;
+  logic [NumReaders-1:0][BankW-1:0] return_bank_s2_q;
+  logic [NumReaders-1:0][BankW-1:0] return_bank_s3_q;
+  beat_data_t [NumReaders-1:0] return_data_q;
 
+  assign reader_grant = {opbuf_wb_rd_ready_o, opbuf_lanes_rd_ready_o};
+  assign reader_req   = {wb_opbuf_rd_i, lanes_opbuf_rd_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_valid_s1_q <= '0;
+      return_valid_s2_q <= '0;
+      return_valid_s3_q <= '0;
+      return_valid_q <= '0;
+    end else begin
+      return_valid_s1_q <= reader_grant;
+      return_valid_s2_q <= return_valid_s1_q;
+      return_valid_s3_q <= return_valid_s2_q;
+      return_valid_q <= return_valid_s3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned reader = 0; reader < NumReaders; reader++) begin
+      if (reader_grant[reader]) begin
+        return_bank_s1_q[reader] <= reader_req[reader].bank[BankW-1:0];
+      end
+      if (return_valid_s1_q[reader]) begin
+        return_bank_s2_q[reader] <= return_bank_s1_q[reader];
+      end
+      if (return_valid_s2_q[reader]) begin
+        return_bank_s3_q[reader] <= return_bank_s2_q[reader];
+      end
+      if (return_valid_s3_q[reader]) begin
+        if (reader < NumLaneSlices) begin
+          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindA];
+        end else if (reader < NumLaneReads) begin
+          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindB];
+        end else begin
+          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindWb];
+        end
+      end
+    end
+  end
+
+  assign opbuf_lanes_rd_valid_o = return_valid_q[NumLaneReads-1:0];
+  assign opbuf_lanes_rd_data_o = return_data_q[NumLaneReads-1:0];
+  assign opbuf_wb_rd_valid_o = return_valid_q[NumReaders-1:NumLaneReads];
+  assign opbuf_wb_rd_data_o = return_data_q[NumReaders-1:NumLaneReads];
+
+  // lookup answers
+  logic [1:0] lane_rsp_valid_q;
+  logic [1:0][BankW-1:0] lane_rsp_bank_q;
+  logic [NumPorts-1:0] wb_rsp_valid_s1_q;
+  logic [NumPorts-1:0] wb_rsp_valid_q;
+  logic [NumPorts-1:0][BankW-1:0] wb_rsp_bank_s1_q;
+  logic [NumPorts-1:0][BankW-1:0] wb_rsp_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_rsp_valid_q <= '0;
+      wb_rsp_valid_s1_q <= '0;
+      wb_rsp_valid_q <= '0;
+    end else begin
+      lane_rsp_valid_q <= lane_lookup_valid_q;
+      wb_rsp_valid_s1_q <= opbuf_wb_lookup_ready_o;
+      wb_rsp_valid_q <= wb_rsp_valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (lane_lookup_valid_q[lane]) begin
+        lane_rsp_bank_q[lane] <= lane_lookup_q[lane].bank[BankW-1:0];
+      end
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (opbuf_wb_lookup_ready_o[port]) begin
+        wb_rsp_bank_s1_q[port] <= wb_opbuf_lookup_i[port].bank[BankW-1:0];
+      end
+      if (wb_rsp_valid_s1_q[port]) begin
+        wb_rsp_bank_q[port] <= wb_rsp_bank_s1_q[port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      opbuf_lanes_lookup_rsp_o[lane] = bank_lane_lookup_rsp[lane_rsp_bank_q[lane]][lane];
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      opbuf_wb_lookup_rsp_o[port] = bank_wb_lookup_rsp[wb_rsp_bank_q[port]];
+    end
+  end
+
+  assign opbuf_lanes_lookup_rsp_valid_o = lane_rsp_valid_q;
+  assign opbuf_wb_lookup_rsp_valid_o = wb_rsp_valid_q;
+
+  // bank fields above the bank count never match
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_flush;
-  assign unused_flush = seq_opbuf_flush_valid_i ^ (^seq_opbuf_flush_cmd_i);
+  logic unused_fields;
+  always_comb begin
+    unused_fields = ^lanes_opbuf_result_ready_i.slot;
+    for (int unsigned reader = 0; reader < NumReaders; reader++) begin
+      unused_fields ^= ^reader_req[reader];
+    end
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      unused_fields ^= ^lane_lookup_q[lane].bank;
+    end
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      unused_fields ^= ^wb_opbuf_lookup_i[port].bank;
+    end
+  end
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,6 +5,7 @@ module mpim_opbuf_slot_table
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned SlotsPerBank = DefSlotsPerBank,
   parameter int unsigned SlotReserve = DefSlotReserve,
+  parameter int unsigned NumLookups = 3,
   localparam int unsigned NumSubBanks = 4,
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank)
 ) (
@@ -29,12 +30,18 @@ module mpim_opbuf_slot_table
   input logic                 result_ready_valid_i,
   input logic [BankSlotW-1:0] result_ready_slot_i,
 
-  // lookup, key one cycle after the grant, answer one cycle later
-  input  logic             lookup_valid_i,
-  input  cmd_idx_t         lookup_cmd_i,
-  input  operand_e         lookup_operand_i,
-  input  round_t           lookup_round_i,
-  output slot_lookup_rsp_t lookup_rsp_o
+  // flush of one command, and the beat mapping of every slot
+  input  logic                        flush_valid_i,
+  input  cmd_idx_t                    flush_cmd_i,
+  output logic     [SlotsPerBank-1:0] flush_hit_o,
+  output logic     [SlotsPerBank-1:0] shift_o,
+
+  // lookups, key one cycle after the grant, answer one cycle later
+  input  logic             [NumLookups-1:0] lookup_valid_i,
+  input  cmd_idx_t         [NumLookups-1:0] lookup_cmd_i,
+  input  operand_e         [NumLookups-1:0] lookup_operand_i,
+  input  round_t           [NumLookups-1:0] lookup_round_i,
+  output slot_lookup_rsp_t [NumLookups-1:0] lookup_rsp_o
 );
 
   localparam int unsigned FreeCountW = $clog2(SlotsPerBank + 1);
@@ -46,6 +53,7 @@ module mpim_opbuf_slot_table
   localparam int unsigned NumMapOperands = 3;
   localparam int unsigned UseCountW = 3;
   localparam int unsigned ReleaseCountW = $clog2(NumSubBanks + 1);
+  localparam int unsigned CmdLsb = BankRoundW;
 
   typedef logic [MapIdxW-1:0] map_idx_t;
   typedef logic [UseCountW-1:0] use_count_t;
@@ -73,6 +81,7 @@ module mpim_opbuf_slot_table
   slot_state_e [SlotsPerBank-1:0] state_q;
   use_count_t [SlotsPerBank-1:0] use_q;
   logic [SlotsPerBank-1:0] ready_on_fill_q;
+  logic [SlotsPerBank-1:0] shift_q;
   map_key_t [SlotsPerBank-1:0] key_q;
   logic [SlotsPerBank-1:0] free_q;
   logic [FreeCountW-1:0] free_count_q;
@@ -83,15 +92,14 @@ module mpim_opbuf_slot_table
 
   // release bookkeeping between the two update stages
   logic [SlotsPerBank-1:0] freed_q;
-  logic [NumSubBanks-1:0] freed_event_q;
   logic [NumSubBanks-1:0] clear_valid_q;
   map_key_t [NumSubBanks-1:0] clear_key_q;
 
   logic result_ready_valid_q;
   logic [BankSlotW-1:0] result_ready_slot_q;
 
-  logic lookup_hit_q;
-  logic [BankSlotW-1:0] lookup_slot_q;
+  logic [NumLookups-1:0] lookup_hit_q;
+  logic [NumLookups-1:0][BankSlotW-1:0] lookup_slot_q;
 
   // allocation
   logic [SlotsPerBank-1:0] alloc_onehot;
@@ -157,6 +165,19 @@ module mpim_opbuf_slot_table
     end
   end
 
+  // flush, every slot of the command whatever its state and use count
+  logic [SlotsPerBank-1:0] flush_hit;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+      flush_hit[slot] = flush_valid_i && (state_q[slot] != SlotFree)
+                     && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_i[QueueIdxW-1:0]);
+    end
+  end
+
+  assign flush_hit_o = flush_hit;
+  assign shift_o = shift_q;
+
   // slot state updates
   logic [SlotsPerBank-1:0] fill_done;
   logic [SlotsPerBank-1:0] result_done;
@@ -166,15 +187,19 @@ module mpim_opbuf_slot_table
 
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-      fill_done[slot] = fill_valid_i && fill_last_i && (fill_slot_i == BankSlotW'(slot));
+      fill_done[slot] = fill_valid_i && fill_last_i && (fill_slot_i == BankSlotW'(slot))
+                     && (state_q[slot] == SlotFilling);
       result_done[slot] = result_ready_valid_q && (result_ready_slot_q == BankSlotW'(slot))
                        && (state_q[slot] == SlotSourceValid);
       slot_update[slot] = (alloc_onehot[slot] && alloc_fire) || (slot_release_count[slot] != '0)
-                       || fill_done[slot] || result_done[slot];
+                       || fill_done[slot] || result_done[slot] || flush_hit[slot];
 
       state_d[slot] = state_q[slot];
       use_d[slot] = use_q[slot] - UseCountW'(slot_release_count[slot]);
-      if (alloc_onehot[slot] && alloc_fire) begin
+      if (flush_hit[slot]) begin
+        state_d[slot] = SlotFree;
+        use_d[slot]   = '0;
+      end else if (alloc_onehot[slot] && alloc_fire) begin
         state_d[slot] = SlotFilling;
         use_d[slot]   = UseCountW'(1);
       end else if (slot_freed[slot]) begin
@@ -204,11 +229,13 @@ module mpim_opbuf_slot_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_on_fill_q <= '0;
+      shift_q <= '0;
       key_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
         if (alloc_onehot[slot] && alloc_fire) begin
           ready_on_fill_q[slot] <= alloc_i.ready_on_fill;
+          shift_q[slot] <= (alloc_i.operand == OperandB);
           key_q[slot] <= alloc_key;
         end
       end
@@ -230,13 +257,13 @@ module mpim_opbuf_slot_table
   end
 
   // free list and map clears, one cycle behind the state
-  logic [ReleaseCountW-1:0] freed_count;
-  logic [  NumSubBanks-1:0] clear_valid_d;
+  logic [ FreeCountW-1:0] freed_count;
+  logic [NumSubBanks-1:0] clear_valid_d;
 
   always_comb begin
     freed_count = '0;
-    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-      freed_count += ReleaseCountW'(freed_event_q[sub]);
+    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+      freed_count += FreeCountW'(freed_q[slot]);
     end
   end
 
@@ -251,12 +278,10 @@ module mpim_opbuf_slot_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freed_q <= '0;
-      freed_event_q <= '0;
       clear_valid_q <= '0;
       clear_key_q <= '0;
     end else begin
-      freed_q <= slot_freed;
-      freed_event_q <= event_frees;
+      freed_q <= slot_freed | flush_hit;
       clear_valid_q <= clear_valid_d;
       for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
         if (clear_valid_d[sub]) begin
@@ -272,7 +297,7 @@ module mpim_opbuf_slot_table
       free_count_q <= FreeCountW'(SlotsPerBank);
     end else if (alloc_fire || (freed_q != '0)) begin
       free_q <= (free_q & ~(alloc_fire ? alloc_onehot : '0)) | freed_q;
-      free_count_q <= free_count_q - FreeCountW'(alloc_fire) + FreeCountW'(freed_count);
+      free_count_q <= free_count_q - FreeCountW'(alloc_fire) + freed_count;
     end
   end
 
@@ -286,7 +311,8 @@ module mpim_opbuf_slot_table
         map_write[operand][index] = alloc_fire && alloc_key_valid
                                  && (alloc_key.operand == operand_e'(operand))
                                  && (alloc_key.index == map_idx_t'(index));
-        map_clear[operand][index] = 1'b0;
+        map_clear[operand][index] = flush_valid_i
+                                 && ((index >> CmdLsb) == 32'(flush_cmd_i[QueueIdxW-1:0]));
         for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
           map_clear[operand][index] |= clear_valid_q[sub]
                                     && (clear_key_q[sub].operand == operand_e'(operand))
@@ -320,40 +346,42 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // lookup, map read then state read
-  logic lookup_entry_valid;
-  logic [BankSlotW-1:0] lookup_entry_slot;
-  map_idx_t lookup_index;
-  slot_state_e lookup_state;
+  // lookups, map read then state read
+  for (genvar port = 0; port < NumLookups; port++) begin : g_lookup
+    logic entry_valid;
+    logic [BankSlotW-1:0] entry_slot;
+    map_idx_t index;
+    slot_state_e state;
 
-  assign lookup_index = {lookup_cmd_i[QueueIdxW-1:0], lookup_round_i[BankRoundW-1:0]};
+    assign index = {lookup_cmd_i[port][QueueIdxW-1:0], lookup_round_i[port][BankRoundW-1:0]};
 
-  always_comb begin
-    lookup_entry_valid = 1'b0;
-    lookup_entry_slot  = '0;
-    for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-      if (lookup_operand_i == operand_e'(operand)) begin
-        lookup_entry_valid = map_valid_q[operand][lookup_index] &&
-            key_in_range(lookup_cmd_i, lookup_operand_i, lookup_round_i);
-        lookup_entry_slot = map_slot_q[operand][lookup_index];
+    always_comb begin
+      entry_valid = 1'b0;
+      entry_slot  = '0;
+      for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
+        if (lookup_operand_i[port] == operand_e'(operand)) begin
+          entry_valid = map_valid_q[operand][index] &&
+            key_in_range(lookup_cmd_i[port], lookup_operand_i[port], lookup_round_i[port]);
+          entry_slot = map_slot_q[operand][index];
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_hit_q  <= 1'b0;
-      lookup_slot_q <= '0;
-    end else if (lookup_valid_i) begin
-      lookup_hit_q  <= lookup_entry_valid;
-      lookup_slot_q <= lookup_entry_slot;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lookup_hit_q[port]  <= 1'b0;
+        lookup_slot_q[port] <= '0;
+      end else if (lookup_valid_i[port]) begin
+        lookup_hit_q[port]  <= entry_valid;
+        lookup_slot_q[port] <= entry_slot;
+      end
     end
-  end
 
-  // a slot freed after its map entry was read answers as a miss
-  assign lookup_state = state_q[lookup_slot_q];
-  assign lookup_rsp_o.hit = lookup_hit_q && (lookup_state != SlotFree);
-  assign lookup_rsp_o.slot = slot_idx_t'(lookup_slot_q);
-  assign lookup_rsp_o.state = lookup_rsp_o.hit ? lookup_state : SlotFree;
+    // a slot freed after its map entry was read answers as a miss
+    assign state = state_q[lookup_slot_q[port]];
+    assign lookup_rsp_o[port].hit = lookup_hit_q[port] && (state != SlotFree);
+    assign lookup_rsp_o[port].slot = slot_idx_t'(lookup_slot_q[port]);
+    assign lookup_rsp_o[port].state = lookup_rsp_o[port].hit ? state : SlotFree;
+  end
 
 endmodule

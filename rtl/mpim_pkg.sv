@@ -73,7 +73,7 @@ package mpim_pkg;
   localparam int unsigned RecordTagW = 5;
   localparam int unsigned NumLaneSlices = BeatsPerSector;
   localparam int unsigned LookupLatency = 2;
-  localparam int unsigned BufReadLatency = 3;
+  localparam int unsigned BufReadLatency = 4;
   localparam int unsigned TagLimitW = 6;
 
   typedef logic [PortIdxW-1:0] port_idx_t;

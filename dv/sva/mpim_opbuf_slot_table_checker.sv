@@ -21,6 +21,7 @@ module mpim_opbuf_slot_table_checker
   input logic rst_ni,
 
   input logic                                  alloc_fire,
+  input slot_alloc_t                           alloc_i,
   input logic                                  alloc_key_valid,
   input logic [  BankSlotW-1:0]                alloc_slot_o,
   input logic                                  fill_valid_i,
@@ -29,6 +30,8 @@ module mpim_opbuf_slot_table_checker
   input logic [NumSubBanks-1:0]                access_write_i,
   input logic [NumSubBanks-1:0]                access_release_i,
   input logic [NumSubBanks-1:0][BankSlotW-1:0] access_slot_i,
+  input logic                                  flush_valid_i,
+  input cmd_idx_t                              flush_cmd_i,
   input logic                                  result_ready_valid_q,
   input logic [  BankSlotW-1:0]                result_ready_slot_q,
 
@@ -77,8 +80,21 @@ module mpim_opbuf_slot_table_checker
     else $error("release of a filling slot");
   end
 
+  // flushes, the owner allocates nothing in the flush cycle and holds no slot after it
+  assert property (flush_valid_i
+                   |-> !(alloc_fire && (alloc_i.cmd[QueueIdxW-1:0] == flush_cmd_i[QueueIdxW-1:0])))
+  else $error("allocation for the command being flushed");
+
   // use counts and the free list
   for (genvar slot = 0; slot < SlotsPerBank; slot++) begin : g_slot
+    assert property ((state_q[slot] == SlotFree) |=> (state_q[slot] == SlotFree)
+                     || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
+    else $error("use added to free slot %0d without an allocation", slot);
+
+    assert property ($past(flush_valid_i) |-> (state_q[slot] == SlotFree)
+                     || (key_q[slot][BankRoundW+:QueueIdxW] != $past(flush_cmd_i[QueueIdxW-1:0])))
+    else $error("slot %0d still held by a flushed command", slot);
+
     assert property (UseCountW'(slot_release_count[slot]) <= use_q[slot])
     else $error("use count underflow on slot %0d", slot);
 

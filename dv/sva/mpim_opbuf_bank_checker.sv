@@ -1,0 +1,67 @@
+module mpim_opbuf_bank_checker
+  import mpim_pkg::*;
+#(
+  parameter int unsigned NumPorts = DefNumPorts,
+  localparam int unsigned NumSubBanks = 4,
+  localparam int unsigned NumLanePorts = 3
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic [NumLanePorts-1:0]                  lane_ok,
+  input logic [NumLanePorts-1:0][NumSubBanks-1:0] lane_sub,
+  input logic                                     fill_ok,
+  input logic                                     fill_valid,
+  input logic [ NumSubBanks-1:0]                  fill_sub,
+  input logic                                     fill_head_valid,
+  input logic                                     fill_head_kill,
+  input logic                                     wb_ok,
+  input logic [ NumSubBanks-1:0]                  wb_sub,
+  input logic [ NumSubBanks-1:0]                  lane_taken,
+  input logic [    NumPorts-1:0]                  wb_reserve_q,
+  input logic [    NumPorts-1:0]                  lookup_reserve_q
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // accesses per sub-bank
+  logic [NumSubBanks-1:0][2:0] sub_accesses;
+
+  always_comb begin
+    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
+      sub_accesses[sub] = 3'(fill_ok && fill_sub[sub]) + 3'(wb_ok && wb_sub[sub]);
+      for (int unsigned port = 0; port < NumLanePorts; port++) begin
+        sub_accesses[sub] += 3'(lane_ok[port] && lane_sub[port][sub]);
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < NumSubBanks; sub++) begin : g_sub
+    assert property (sub_accesses[sub] <= 3'd1)
+    else $error("sub-bank %0d granted %0d accesses", sub, sub_accesses[sub]);
+  end
+
+  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_port
+    assert property ($onehot0(lane_sub[port]))
+    else $error("lane port %0d names more than one sub-bank", port);
+  end
+
+  // lanes, then fills, then writeback reads
+  assert property (fill_valid && ((fill_sub & lane_taken) == '0) |-> fill_ok)
+  else $error("fill refused a free sub-bank");
+
+  assert property (wb_ok |-> ((wb_sub & lane_taken) == '0) && !(fill_valid && (fill_sub == wb_sub)))
+  else $error("writeback read took a sub-bank wanted by a lane access or a fill");
+
+  assert property (fill_head_valid && fill_head_kill |-> !fill_ok)
+  else $error("flushed fill written");
+
+  assert property ($onehot0(wb_reserve_q) && $onehot0(lookup_reserve_q))
+  else $error("more than one writeback requester reserved");
+
+endmodule
+
+bind mpim_opbuf_bank mpim_opbuf_bank_checker #(.NumPorts(NumPorts)) u_checker (.*);
