@@ -91,7 +91,7 @@ module mpim_opbuf_bank
   endfunction
 
   logic [SlotsPerBank-1:0] shift;
-  logic [SlotsPerBank-1:0] flush_hit;
+  logic [SlotsPerBank-1:0] flush_kill;
 
   // one request per lane port
   logic [NumLanePorts-1:0] lane_valid;
@@ -191,7 +191,7 @@ module mpim_opbuf_bank
     .push_valid_i(fill_valid_i),
     .push_i(fill_i),
     .push_ready_o(fill_ready_o),
-    .kill_i(flush_hit),
+    .kill_i(flush_kill),
     .head_valid_o(fill_head_valid),
     .head_o(fill_head),
     .head_kill_o(fill_head_kill),
@@ -481,7 +481,7 @@ module mpim_opbuf_bank
     .result_ready_slot_i(result_ready_slot_i),
     .flush_valid_i(flush_valid_i),
     .flush_cmd_i(flush_cmd_i),
-    .flush_hit_o(flush_hit),
+    .flush_kill_o(flush_kill),
     .shift_o(shift),
     .lookup_valid_i({wb_lookup_valid_q, lane_lookup_valid_i}),
     .lookup_cmd_i({wb_lookup_q.cmd, lane_lookup_i[1].cmd, lane_lookup_i[0].cmd}),

@@ -33,7 +33,7 @@ module mpim_opbuf_slot_table
   // flush of one command, and the beat mapping of every slot
   input  logic                        flush_valid_i,
   input  cmd_idx_t                    flush_cmd_i,
-  output logic     [SlotsPerBank-1:0] flush_hit_o,
+  output logic     [SlotsPerBank-1:0] flush_kill_o,
   output logic     [SlotsPerBank-1:0] shift_o,
 
   // lookups, key one cycle after the grant, answer one cycle later
@@ -165,17 +165,34 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // flush, every slot of the command whatever its state and use count
+  // Buffered fills of a flushed slot are dropped in the flush cycle. The
+  // slots and map entries follow one cycle later, so a lookup granted in the
+  // flush cycle, whose state read comes two cycles later, already misses.
+  logic flush_valid_q;
+  logic [QueueIdxW-1:0] flush_cmd_q;
   logic [SlotsPerBank-1:0] flush_hit;
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-      flush_hit[slot] = flush_valid_i && (state_q[slot] != SlotFree)
-                     && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_i[QueueIdxW-1:0]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+      flush_cmd_q <= '0;
+    end else begin
+      flush_valid_q <= flush_valid_i;
+      if (flush_valid_i) begin
+        flush_cmd_q <= flush_cmd_i[QueueIdxW-1:0];
+      end
     end
   end
 
-  assign flush_hit_o = flush_hit;
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+      flush_kill_o[slot] = flush_valid_i && (state_q[slot] != SlotFree)
+                        && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_i[QueueIdxW-1:0]);
+      flush_hit[slot] = flush_valid_q && (state_q[slot] != SlotFree)
+                     && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_q);
+    end
+  end
+
   assign shift_o = shift_q;
 
   // slot state updates
@@ -311,8 +328,7 @@ module mpim_opbuf_slot_table
         map_write[operand][index] = alloc_fire && alloc_key_valid
                                  && (alloc_key.operand == operand_e'(operand))
                                  && (alloc_key.index == map_idx_t'(index));
-        map_clear[operand][index] = flush_valid_i
-                                 && ((index >> CmdLsb) == 32'(flush_cmd_i[QueueIdxW-1:0]));
+        map_clear[operand][index] = flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q));
         for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
           map_clear[operand][index] |= clear_valid_q[sub]
                                     && (clear_key_q[sub].operand == operand_e'(operand))

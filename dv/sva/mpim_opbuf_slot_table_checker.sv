@@ -91,8 +91,9 @@ module mpim_opbuf_slot_table_checker
                      || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
     else $error("use added to free slot %0d without an allocation", slot);
 
-    assert property ($past(flush_valid_i) |-> (state_q[slot] == SlotFree)
-                     || (key_q[slot][BankRoundW+:QueueIdxW] != $past(flush_cmd_i[QueueIdxW-1:0])))
+    assert property ($past(flush_valid_i, 2) |-> (state_q[slot] == SlotFree)
+                     || (key_q[slot][BankRoundW+:QueueIdxW] != $past(flush_cmd_i[QueueIdxW-1:0], 2))
+                     || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
     else $error("slot %0d still held by a flushed command", slot);
 
     assert property (UseCountW'(slot_release_count[slot]) <= use_q[slot])

@@ -7,9 +7,8 @@ module mpim_opbuf_tb;
   parameter int unsigned SlotReserve = 2;
   parameter int unsigned NumCycles = 20000;
   parameter int unsigned Seed = 1;
-
-  // read data returns this many cycles after the grant
-  localparam int unsigned BufReadLatency = 3;
+  // read grant to result write of one beat in the congruent stream
+  parameter int unsigned StreamLatency = 15;
 
   localparam int NumBanks = NumPorts;
   localparam int NumSlots = SlotsPerBank;
@@ -21,6 +20,8 @@ module mpim_opbuf_tb;
   localparam int NumReaders = NumLaneReads + NumPorts;
   localparam int Beats = BeatsPerSector;
   localparam int AllBeats = (1 << Beats) - 1;
+  localparam int FillDepth = 4;
+  localparam int NumSubBanks = 4;
 
   // slot roles once source-valid
   localparam int RoleSource = 0;
@@ -38,6 +39,9 @@ module mpim_opbuf_tb;
   slot_idx_t        [     NumPorts-1:0] alloc_slot;
   logic             [     NumPorts-1:0] fill_valid;
   slot_fill_t       [     NumPorts-1:0] fill;
+  logic             [     NumPorts-1:0] fill_ready;
+  logic                                 flush_valid;
+  cmd_idx_t                             flush_cmd;
   logic             [              1:0] lane_lookup_valid;
   slot_lookup_t     [              1:0] lane_lookup;
   logic             [              1:0] lane_lookup_ready;
@@ -102,7 +106,10 @@ module mpim_opbuf_tb;
     .wb_opbuf_rd_i(wb_rd),
     .opbuf_wb_rd_ready_o(wb_rd_ready),
     .opbuf_wb_rd_valid_o(wb_rd_rvalid),
-    .opbuf_wb_rd_data_o(wb_rd_data)
+    .opbuf_wb_rd_data_o(wb_rd_data),
+    .opbuf_fetch_fill_ready_o(fill_ready),
+    .seq_opbuf_flush_valid_i(flush_valid),
+    .seq_opbuf_flush_cmd_i(flush_cmd)
   );
 
   // behavioural model of the slot table and the data
@@ -120,6 +127,37 @@ module mpim_opbuf_tb;
   int model_map[NumBanks][NumKeys];
   int model_last_freed_key[NumBanks];
   int model_last_freed_cycle[NumBanks];
+  bit model_shift[NumBanks][NumSlots];
+  int model_fill_sent[NumBanks][NumSlots];
+
+  // fill skid buffer of each bank, in acceptance order
+  typedef struct {
+    int slot;
+    int beat;
+    beat_data_t data;
+    bit last;
+    bit killed;
+  } fill_entry_t;
+
+  fill_entry_t model_skid[NumBanks][$];
+
+  // fill offered to each bank, held until taken
+  bit fill_hold[NumBanks];
+  slot_fill_t fill_held[NumBanks];
+
+  // writeback readers own a result slot until its last beat is read
+  int wb_claim[NumPorts];
+  int wb_claim_beat[NumPorts];
+  bit wb_lookup_hold[NumPorts];
+  slot_lookup_t wb_lookup_held[NumPorts];
+
+  // flush of one command, requests to its slots stop first
+  int flush_sel;
+  int flush_quiet;
+
+  // congruent stream
+  bit directed;
+  int stream_refused;
 
   typedef struct {
     int due;
@@ -148,6 +186,12 @@ module mpim_opbuf_tb;
   int seen_lookup_hit;
   int seen_class_conflict;
   int seen_key_reuse;
+  int seen_fill_backpressure;
+  int seen_fill_blocked;
+  int seen_wb_lost_to_fill;
+  int seen_flush;
+  int seen_flush_kill;
+  int seen_port_conflict;
 
   // traffic rates in percent, redrawn per phase
   int rate_alloc;
@@ -197,7 +241,15 @@ module mpim_opbuf_tb;
         model_map[bank][key] = -1;
       end
       model_last_freed_key[bank] = -1;
+      model_skid[bank].delete();
+      fill_hold[bank] = 1'b0;
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      wb_claim[port] = -1;
+      wb_lookup_hold[port] = 1'b0;
+    end
+    flush_sel = -1;
+    flush_quiet = 0;
     for (int reader = 0; reader < NumReaders; reader++) begin
       read_expect[reader].delete();
     end
@@ -235,6 +287,19 @@ module mpim_opbuf_tb;
   int wb_read_cands[$];
   int held_slots[NumBanks][$];
   bit release_requested[NumBanks*NumSlots];
+  bit wb_claimed[NumBanks*NumSlots];
+
+  function automatic int key_cmd(int key);
+    return (key % KeysPerOperand) / NumRounds;
+  endfunction
+
+  function automatic bit flushing(int bank, int slot);
+    return flush_sel >= 0 && key_cmd(model_key[bank][slot]) == flush_sel;
+  endfunction
+
+  function automatic int sub_of(int bank, int slot, int beat);
+    return (beat + (model_shift[bank][slot] ? 2 : 0)) % NumSubBanks;
+  endfunction
 
   function automatic void gather();
     write_cands.delete();
@@ -243,19 +308,29 @@ module mpim_opbuf_tb;
     wb_read_cands.delete();
     for (int ref_id = 0; ref_id < NumBanks * NumSlots; ref_id++) begin
       release_requested[ref_id] = 1'b0;
+      wb_claimed[ref_id] = 1'b0;
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (wb_claim[port] >= 0) wb_claimed[wb_claim[port]] = 1'b1;
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       fill_slots[bank].delete();
       held_slots[bank].delete();
       for (int slot = 0; slot < NumSlots; slot++) begin
         int ref_id = bank * NumSlots + slot;
+        if (model_state[bank][slot] != SlotFree) begin
+          held_slots[bank].push_back(slot);
+        end
+        if (model_state[bank][slot] == SlotFree || flushing(bank, slot)) begin
+          continue;
+        end
         case (model_state[bank][slot])
           SlotFilling: begin
-            fill_slots[bank].push_back(slot);
-            held_slots[bank].push_back(slot);
+            if (model_fill_sent[bank][slot] < Beats) begin
+              fill_slots[bank].push_back(slot);
+            end
           end
           SlotSourceValid: begin
-            held_slots[bank].push_back(slot);
             lane_read_cands.push_back(ref_id);
             if (model_role[bank][slot] == RoleResult) begin
               if (model_written[bank][slot] == AllBeats) begin
@@ -266,8 +341,9 @@ module mpim_opbuf_tb;
             end
           end
           SlotResultReady: begin
-            held_slots[bank].push_back(slot);
-            wb_read_cands.push_back(ref_id);
+            if (!wb_claimed[ref_id]) begin
+              wb_read_cands.push_back(ref_id);
+            end
           end
           default: begin
           end
@@ -280,7 +356,7 @@ module mpim_opbuf_tb;
     return list[$urandom_range(list.size()-1)];
   endfunction
 
-  // a consumer reads unread beats first and releases with the last one
+  // a lane consumer reads unread beats first and releases with the last one
   function automatic buf_rreq_t consumer_read(int ref_id, bit may_release);
     buf_rreq_t request;
     int bank = ref_id / NumSlots;
@@ -344,9 +420,36 @@ module mpim_opbuf_tb;
     return answer;
   endfunction
 
+  // a flush waits until no fill is offered and no read is owed for the command
+  function automatic bit flush_busy();
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (fill_hold[bank] && flushing(bank, int'(fill_held[bank].slot))) return 1'b1;
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (wb_claim[port] >= 0
+          && flushing(wb_claim[port] / NumSlots, wb_claim[port] % NumSlots)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // drive one cycle of requests from the model
   task automatic drive();
     gather();
+
+    flush_valid = 1'b0;
+    flush_cmd = '0;
+    if (flush_sel < 0 && !directed && chance(1) && chance(30)) begin
+      flush_sel = $urandom_range(QueueDepth - 1);
+      flush_quiet = 0;
+    end else if (flush_sel >= 0) begin
+      flush_quiet = flush_busy() ? 0 : flush_quiet + 1;
+      if (flush_quiet > int'(BufReadLatency)) begin
+        flush_valid = 1'b1;
+        flush_cmd = cmd_idx_t'(flush_sel);
+      end
+    end
 
     for (int bank = 0; bank < NumBanks; bank++) begin
       alloc_valid[bank] = chance(rate_alloc);
@@ -369,6 +472,9 @@ module mpim_opbuf_tb;
             key = probe;
           end
         end
+        if (key >= 0 && flush_sel >= 0 && key_cmd(key) == flush_sel) begin
+          key = -1;
+        end
         if (key < 0) begin
           alloc_valid[bank] = 1'b0;
         end else begin
@@ -378,16 +484,18 @@ module mpim_opbuf_tb;
         end
       end
 
-      fill_valid[bank] = 1'b0;
-      fill[bank] = '0;
-      if (fill_slots[bank].size() != 0 && chance(rate_fill)) begin
+      // an offered fill stays until taken, a new one starts with its slot's next beat
+      if (!fill_hold[bank] && fill_slots[bank].size() != 0 && chance(rate_fill)) begin
         int slot = pick(fill_slots[bank]);
-        fill_valid[bank] = 1'b1;
-        fill[bank].slot  = slot_idx_t'(slot);
-        fill[bank].beat  = beat_idx_t'(model_fill_beat[bank][slot]);
-        fill[bank].data  = random_beat();
-        fill[bank].last  = (model_fill_beat[bank][slot] == Beats - 1);
+        fill_hold[bank] = 1'b1;
+        fill_held[bank].slot = slot_idx_t'(slot);
+        fill_held[bank].beat = beat_idx_t'(model_fill_sent[bank][slot]);
+        fill_held[bank].data = random_beat();
+        fill_held[bank].last = (model_fill_sent[bank][slot] == Beats - 1);
+        model_fill_sent[bank][slot]++;
       end
+      fill_valid[bank] = fill_hold[bank];
+      fill[bank] = fill_hold[bank] ? fill_held[bank] : '0;
     end
 
     for (int writer = 0; writer < NumLaneSlices; writer++) begin
@@ -427,15 +535,30 @@ module mpim_opbuf_tb;
       end
     end
 
+    // writeback readers take the beats of their slot in order
     for (int port = 0; port < NumPorts; port++) begin
+      if (wb_claim[port] < 0 && wb_read_cands.size() != 0 && chance(rate_wb)) begin
+        int ref_id = pick(wb_read_cands);
+        wb_claim[port] = ref_id;
+        wb_claim_beat[port] = 0;
+        wb_claimed[ref_id] = 1'b1;
+        gather_wb_remove(ref_id);
+      end
       wb_rd_valid[port] = 1'b0;
       wb_rd[port] = '0;
-      if (wb_read_cands.size() != 0 && chance(rate_wb)) begin
-        wb_rd_valid[port] = 1'b1;
-        wb_rd[port] = consumer_read(pick(wb_read_cands), 1'b1);
+      if (wb_claim[port] >= 0) begin
+        wb_rd_valid[port] = chance(80);
+        wb_rd[port].bank = port_idx_t'(wb_claim[port] / NumSlots);
+        wb_rd[port].slot = slot_idx_t'(wb_claim[port] % NumSlots);
+        wb_rd[port].beat = beat_idx_t'(wb_claim_beat[port]);
+        wb_rd[port].release_use = (wb_claim_beat[port] == Beats - 1);
       end
-      wb_lookup_valid[port] = chance(rate_lookup);
-      wb_lookup[port] = random_lookup();
+      if (!wb_lookup_hold[port] && chance(rate_lookup)) begin
+        wb_lookup_hold[port] = 1'b1;
+        wb_lookup_held[port] = random_lookup();
+      end
+      wb_lookup_valid[port] = wb_lookup_hold[port] && chance(95);
+      wb_lookup[port] = wb_lookup_held[port];
     end
 
     for (int lane = 0; lane < 2; lane++) begin
@@ -444,11 +567,19 @@ module mpim_opbuf_tb;
     end
   endtask
 
+  function automatic void gather_wb_remove(int ref_id);
+    for (int index = wb_read_cands.size() - 1; index >= 0; index--) begin
+      if (wb_read_cands[index] == ref_id) wb_read_cands.delete(index);
+    end
+  endfunction
+
   task automatic drive_idle();
     alloc_valid = '0;
     alloc = '0;
     fill_valid = '0;
     fill = '0;
+    flush_valid = 1'b0;
+    flush_cmd = '0;
     lane_lookup_valid = '0;
     lane_lookup = '0;
     lane_rd_valid = '0;
@@ -463,14 +594,44 @@ module mpim_opbuf_tb;
     wb_rd = '0;
   endtask
 
+  // flush in the model: slots freed, map cleared, buffered fills dropped
+  function automatic void model_flush(int cmd);
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (model_state[bank][slot] != SlotFree && key_cmd(model_key[bank][slot]) == cmd) begin
+          foreach (model_skid[bank][entry]) begin
+            if (model_skid[bank][entry].slot == slot && !model_skid[bank][entry].killed) begin
+              model_skid[bank][entry].killed = 1'b1;
+              seen_flush_kill++;
+            end
+          end
+          model_state[bank][slot] = SlotFree;
+          model_use[bank][slot] = 0;
+          model_free_from[bank][slot] = cycle + 3;
+          model_map[bank][model_key[bank][slot]] = -1;
+        end
+      end
+    end
+  endfunction
+
   // grants of the cycle, applied to the model in access order
   task automatic sample ();
     int releases_per_bank[NumBanks];
     int free_before[NumBanks];
+    int lane_taken[NumBanks][NumSubBanks];
+    int head_sub[NumBanks];
 
     for (int bank = 0; bank < NumBanks; bank++) begin
       releases_per_bank[bank] = 0;
       free_before[bank] = free_count(bank);
+    end
+
+    // fill readiness from the skid occupancy at the start of the cycle
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      check(fill_ready[bank] == (model_skid[bank].size() < FillDepth), $sformatf(
+            "bank %0d fill ready %0b with %0d buffered", bank, fill_ready[bank],
+            model_skid[bank].size()));
+      if (fill_valid[bank] && !fill_ready[bank]) seen_fill_backpressure++;
     end
 
     // allocation against the reserve rule
@@ -504,7 +665,9 @@ module mpim_opbuf_tb;
           model_use[bank][slot] = 1;
           model_key[bank][slot] = key;
           model_ready_on_fill[bank][slot] = alloc[bank].ready_on_fill;
+          model_shift[bank][slot] = (alloc[bank].operand == OperandB);
           model_fill_beat[bank][slot] = 0;
+          model_fill_sent[bank][slot] = 0;
           model_written[bank][slot] = 0;
           model_read[bank][slot] = 0;
           model_result_sent[bank][slot] = 1'b0;
@@ -513,15 +676,50 @@ module mpim_opbuf_tb;
       end
     end
 
-    // fills, always accepted
+    if (flush_valid) begin
+      model_flush(int'(flush_cmd));
+      seen_flush++;
+      flush_sel = -1;
+    end
+
+    // lane accesses: one per port kind and bank, write then a then b on a sub-bank
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (fill_valid[bank]) begin
-        int slot = int'(fill[bank].slot);
-        model_data[bank][slot][fill[bank].beat] = fill[bank].data;
-        model_fill_beat[bank][slot]++;
-        if (fill[bank].last) begin
-          model_state[bank][slot] = model_ready_on_fill[bank][slot] ? SlotResultReady : SlotSourceValid;
-          model_role[bank][slot] = chance(50) ? RoleResult : RoleSource;
+      int wanted[3] = '{0, 0, 0};
+      int granted[3] = '{0, 0, 0};
+      int granted_sub[3] = '{-1, -1, -1};
+      for (int sub = 0; sub < NumSubBanks; sub++) lane_taken[bank][sub] = 0;
+      for (int writer = 0; writer < NumLaneSlices; writer++) begin
+        if (lane_wr_valid[writer] && int'(lane_wr[writer].bank) == bank) begin
+          wanted[0]++;
+          if (lane_wr_ready[writer]) begin
+            granted[0]++;
+            granted_sub[0] = sub_of(bank, int'(lane_wr[writer].slot), int'(lane_wr[writer].beat));
+          end
+        end
+      end
+      for (int reader = 0; reader < NumLaneReads; reader++) begin
+        int kind = 1 + reader / NumLaneSlices;
+        if (lane_rd_valid[reader] && int'(lane_rd[reader].bank) == bank) begin
+          wanted[kind]++;
+          if (lane_rd_ready[reader]) begin
+            granted[kind]++;
+            granted_sub[kind] = sub_of(bank, int'(lane_rd[reader].slot), int'(lane_rd[reader].beat));
+          end
+        end
+      end
+      if (wanted[1] > 1 || wanted[2] > 1) seen_port_conflict++;
+      check(granted[0] == (wanted[0] != 0 ? 1 : 0) && granted[1] <= 1 && granted[2] <= 1,
+            $sformatf("bank %0d lane grants write %0d a %0d b %0d", bank, granted[0], granted[1],
+                      granted[2]));
+      check(granted[1] != 0 || wanted[1] == 0 || granted[0] != 0,
+            $sformatf("bank %0d lane a port idle", bank));
+      check(granted[2] != 0 || wanted[2] == 0 || granted[0] != 0 || granted[1] != 0,
+            $sformatf("bank %0d lane b port idle", bank));
+      for (int kind = 0; kind < 3; kind++) begin
+        if (granted[kind] != 0) begin
+          check(lane_taken[bank][granted_sub[kind]] == 0, $sformatf(
+                "bank %0d sub-bank %0d granted to two lane ports", bank, granted_sub[kind]));
+          lane_taken[bank][granted_sub[kind]] = 1;
         end
       end
     end
@@ -536,59 +734,56 @@ module mpim_opbuf_tb;
       end
     end
 
-    // per sub-bank: fill, then lane writes, then lane reads, then writeback reads
+    // the buffered fill at the head takes its sub-bank unless a lane access has it
     for (int bank = 0; bank < NumBanks; bank++) begin
-      for (int sub = 0; sub < 4; sub++) begin
-        int wanted[4] = '{0, 0, 0, 0};
-        int granted[4] = '{0, 0, 0, 0};
-        int top_class = 4;
-        int granted_class = 4;
-        if (fill_valid[bank] && int'(fill[bank].beat[1:0]) == sub) begin
-          wanted[0]++;
-          granted[0]++;
-        end
-        for (int writer = 0; writer < NumLaneSlices; writer++) begin
-          if (lane_wr_valid[writer] && int'(lane_wr[writer].bank) == bank
-              && int'(lane_wr[writer].beat[1:0]) == sub) begin
-            wanted[1]++;
-            granted[1] += lane_wr_ready[writer];
+      head_sub[bank] = -1;
+      if (model_skid[bank].size() != 0) begin
+        fill_entry_t head = model_skid[bank][0];
+        if (head.killed) begin
+          void'(model_skid[bank].pop_front());
+        end else begin
+          head_sub[bank] = sub_of(bank, head.slot, head.beat);
+          if (lane_taken[bank][head_sub[bank]] != 0) begin
+            seen_fill_blocked++;
+          end else begin
+            void'(model_skid[bank].pop_front());
+            model_data[bank][head.slot][head.beat] = head.data;
+            model_fill_beat[bank][head.slot]++;
+            if (head.last) begin
+              model_state[bank][head.slot] = model_ready_on_fill[bank][head.slot] ? SlotResultReady
+                                                                                 : SlotSourceValid;
+              model_role[bank][head.slot] = chance(50) ? RoleResult : RoleSource;
+            end
           end
         end
-        for (int reader = 0; reader < NumLaneReads; reader++) begin
-          if (lane_rd_valid[reader] && int'(lane_rd[reader].bank) == bank
-              && int'(lane_rd[reader].beat[1:0]) == sub) begin
-            wanted[2]++;
-            granted[2] += lane_rd_ready[reader];
-          end
-        end
-        for (int port = 0; port < NumPorts; port++) begin
-          if (wb_rd_valid[port] && int'(wb_rd[port].bank) == bank && int'(wb_rd[port].beat[1:0]) == sub) begin
-            wanted[3]++;
-            granted[3] += wb_rd_ready[port];
-          end
-        end
-        for (int class_id = 3; class_id >= 0; class_id--) begin
-          if (wanted[class_id] != 0) top_class = class_id;
-          if (granted[class_id] != 0) granted_class = class_id;
-        end
-        check(
-            granted[0] + granted[1] + granted[2] + granted[3] == ((top_class < 4) ? 1 : 0)
-              && granted_class == top_class,
-            $sformatf(
-            "bank %0d sub-bank %0d granted class %0d, highest request class %0d",
-            bank,
-            sub,
-            granted_class,
-            top_class
-            ));
       end
+    end
+
+    // writeback reads, one per bank, after lanes and fills
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      int granted = 0;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (wb_rd_valid[port] && int'(wb_rd[port].bank) == bank) begin
+          int sub = sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat));
+          if (wb_rd_ready[port]) begin
+            granted++;
+            check(lane_taken[bank][sub] == 0 && head_sub[bank] != sub, $sformatf(
+                  "bank %0d writeback read took sub-bank %0d from a lane access or a fill", bank,
+                  sub));
+          end else if (lane_taken[bank][sub] != 0) begin
+            seen_class_conflict++;
+          end else if (head_sub[bank] == sub) begin
+            seen_wb_lost_to_fill++;
+          end
+        end
+      end
+      check(granted <= 1, $sformatf("bank %0d granted %0d writeback reads", bank, granted));
     end
 
     // reads, data as of the grant
     for (int reader = 0; reader < NumReaders; reader++) begin
       bit granted = (reader < NumLaneReads) ? lane_rd_ready[reader] : wb_rd_ready[reader-NumLaneReads];
       buf_rreq_t request = (reader < NumLaneReads) ? lane_rd[reader] : wb_rd[reader-NumLaneReads];
-      bit requested = (reader < NumLaneReads) ? lane_rd_valid[reader] : wb_rd_valid[reader-NumLaneReads];
       if (granted) begin
         read_expect_t entry;
         int bank = int'(request.bank);
@@ -597,15 +792,6 @@ module mpim_opbuf_tb;
         entry.data = model_data[bank][slot][request.beat];
         read_expect[reader].push_back(entry);
         model_read[bank][slot] |= 1 << request.beat;
-      end
-      // a writeback read that lost its sub-bank to a lane read
-      if (requested && !granted && reader >= NumLaneReads) begin
-        for (int lane = 0; lane < NumLaneReads; lane++) begin
-          if (lane_rd_ready[lane] && lane_rd[lane].bank == request.bank
-              && lane_rd[lane].beat[1:0] == request.beat[1:0]) begin
-            seen_class_conflict++;
-          end
-        end
       end
     end
 
@@ -630,40 +816,54 @@ module mpim_opbuf_tb;
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (releases_per_bank[bank] > 1) seen_multi_free++;
     end
-
-    // one lookup per bank, lanes first
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      int lane_wanted = 0;
-      int wb_wanted = 0;
-      int lane_granted = 0;
-      int wb_granted = 0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_lookup_valid[lane] && int'(lane_lookup[lane].bank) == bank) begin
-          lane_wanted++;
-          lane_granted += lane_lookup_ready[lane];
-        end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (wb_rd_ready[port]) begin
+        wb_claim_beat[port]++;
+        if (wb_claim_beat[port] == Beats) wb_claim[port] = -1;
       end
+    end
+
+    // lane lookups are never refused, writeback lookups one per bank
+    for (int lane = 0; lane < 2; lane++) begin
+      check(!lane_lookup_valid[lane] || lane_lookup_ready[lane],
+            $sformatf("lane lookup %0d refused", lane));
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      int wb_granted = 0;
       for (int port = 0; port < NumPorts; port++) begin
         if (wb_lookup_valid[port] && int'(wb_lookup[port].bank) == bank) begin
-          wb_wanted++;
           wb_granted += wb_lookup_ready[port];
         end
       end
-      check(
-          (lane_wanted != 0) ? (lane_granted == 1 && wb_granted == 0)
-                               : (lane_granted == 0 && wb_granted == ((wb_wanted != 0) ? 1 : 0)),
-          $sformatf("bank %0d lookup grants lane %0d writeback %0d", bank, lane_granted, wb_granted
-          ));
+      check(wb_granted <= 1, $sformatf("bank %0d granted %0d writeback lookups", bank, wb_granted));
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (wb_lookup_valid[port] && wb_lookup_ready[port]) wb_lookup_hold[port] = 1'b0;
     end
 
     // lookups see every event of the grant cycle
     for (int requester = 0; requester < NumLookups; requester++) begin
-      bit granted = (requester < 2) ? lane_lookup_ready[requester] : wb_lookup_ready[requester-2];
+      bit granted = (requester < 2) ? lane_lookup_valid[requester] && lane_lookup_ready[requester]
+                                    : wb_lookup_valid[requester-2] && wb_lookup_ready[requester-2];
       slot_lookup_t request = (requester < 2) ? lane_lookup[requester] : wb_lookup[requester-2];
       if (granted) begin
         lookup_expect_t answer = expect_lookup(request);
         if (answer.hit) seen_lookup_hit++;
         lookup_expect[requester].push_back(answer);
+      end
+    end
+
+    // fills taken in this cycle join the skid buffer behind the head
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (fill_valid[bank] && fill_ready[bank]) begin
+        fill_entry_t entry;
+        entry.slot = int'(fill[bank].slot);
+        entry.beat = int'(fill[bank].beat);
+        entry.data = fill[bank].data;
+        entry.last = fill[bank].last;
+        entry.killed = 1'b0;
+        model_skid[bank].push_back(entry);
+        fill_hold[bank] = 1'b0;
       end
     end
   endtask
@@ -691,7 +891,7 @@ module mpim_opbuf_tb;
         lookup_expect_t expected = lookup_expect[requester].pop_front();
         if (valid) begin
           check(answer.hit == expected.hit, $sformatf(
-                "lookup %0d hit %0b, expected %0b", requester, answer.hit, expected.hit));
+                "lookup %0d hit %0b, expected %0b slot %0d state %0d", requester, answer.hit, expected.hit, expected.slot, expected.state));
           if (answer.hit && expected.hit) begin
             check(int'(answer.slot) == expected.slot && answer.state == expected.state, $sformatf(
                   "lookup %0d slot %0d state %0d, expected slot %0d state %0d",
@@ -733,6 +933,105 @@ module mpim_opbuf_tb;
     rst_ni = 1'b1;
   endtask
 
+  // one cycle of the directed phases, requests already driven
+  task automatic step();
+    #2;
+    sample ();
+    @(posedge clk);
+    #1;
+    cycle++;
+    check_answers();
+  endtask
+
+  // A and B congruent: slice k reads beat k of sector t - k from one bank at cycle t, and writes
+  // it back into the A slot a fixed latency later
+  task automatic congruent_stream(int latency, output int refused);
+    int sectors = NumBanks * (NumSlots / 2);
+    int a_slot[] = new[sectors];
+    int b_slot[] = new[sectors];
+    bit filled;
+
+    refused = 0;
+    directed = 1'b1;
+    in_reset(3);
+    check_answers();
+
+    for (int index = 0; index < NumSlots; index++) begin
+      drive_idle();
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        int bank_sector = index / 2;
+        alloc_valid[bank] = 1'b1;
+        alloc[bank].cmd = cmd_idx_t'(bank_sector / NumRounds);
+        alloc[bank].round = round_t'(bank_sector % NumRounds);
+        alloc[bank].operand = (index % 2 != 0) ? OperandB : OperandA;
+        alloc[bank].use_reserve = 1'b1;
+        alloc[bank].ready_on_fill = 1'b0;
+      end
+      #2;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        int sector = bank + NumBanks * (index / 2);
+        check(alloc_ready[bank], "stream allocation refused");
+        if (index % 2 != 0) b_slot[sector] = int'(alloc_slot[bank]);
+        else a_slot[sector] = int'(alloc_slot[bank]);
+      end
+      #0 step();
+    end
+
+    rate_alloc = 0;
+    rate_fill = 100;
+    rate_write = 0;
+    rate_read = 0;
+    rate_wb = 0;
+    rate_lookup = 0;
+    filled = 1'b0;
+    for (int wait_cycle = 0; wait_cycle < 40 * NumSlots && !filled; wait_cycle++) begin
+      drive();
+      step();
+      filled = 1'b1;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          if (model_state[bank][slot] != SlotSourceValid) filled = 1'b0;
+        end
+      end
+    end
+    check(filled, "stream operands never filled");
+
+    for (int time_step = 0; time_step < sectors + NumLaneSlices + latency + 2; time_step++) begin
+      drive_idle();
+      for (int slice = 0; slice < NumLaneSlices; slice++) begin
+        int sector = time_step - slice;
+        int written = time_step - latency - slice;
+        if (sector >= 0 && sector < sectors) begin
+          lane_rd_valid[slice] = 1'b1;
+          lane_rd[slice] = '{port_idx_t'(sector % NumBanks), slot_idx_t'(a_slot[sector]),
+                             beat_idx_t'(slice), 1'b0};
+          lane_rd_valid[NumLaneSlices+slice] = 1'b1;
+          lane_rd[NumLaneSlices+slice] = '{port_idx_t'(sector % NumBanks),
+                                           slot_idx_t'(b_slot[sector]), beat_idx_t'(slice), 1'b0};
+        end
+        if (written >= 0 && written < sectors) begin
+          lane_wr_valid[slice] = 1'b1;
+          lane_wr[slice].bank = port_idx_t'(written % NumBanks);
+          lane_wr[slice].slot = slot_idx_t'(a_slot[written]);
+          lane_wr[slice].beat = beat_idx_t'(slice);
+          lane_wr[slice].data = random_beat();
+        end
+      end
+      #1;
+      for (int reader = 0; reader < NumLaneReads; reader++) begin
+        if (lane_rd_valid[reader] && !lane_rd_ready[reader]) refused++;
+      end
+      for (int writer = 0; writer < NumLaneSlices; writer++) begin
+        if (lane_wr_valid[writer] && !lane_wr_ready[writer]) refused++;
+      end
+      #0 step();
+    end
+
+    drive_idle();
+    repeat (BufReadLatency + 2) step();
+    directed = 1'b0;
+  endtask
+
   initial begin
     begin
       int unsigned seed = Seed;
@@ -742,6 +1041,7 @@ module mpim_opbuf_tb;
     passed = 0;
     failed = 0;
     cycle  = 0;
+    directed = 1'b0;
     drive_idle();
     new_phase();
     @(posedge clk);
@@ -770,17 +1070,40 @@ module mpim_opbuf_tb;
       #1;
     end
 
+    // the b mapping keeps a congruent stream conflict-free for an odd write latency only
+    if (NumBanks >= NumLaneSlices) begin
+      int refused_odd;
+      int refused_even;
+      congruent_stream(StreamLatency, refused_odd);
+      congruent_stream(StreamLatency + 1, refused_even);
+      check(refused_odd == 0, $sformatf(
+            "congruent stream at latency %0d refused %0d accesses", StreamLatency, refused_odd));
+      check(refused_even > 0, "congruent stream at an even latency found no conflict");
+      $display("congruent stream: latency %0d refused %0d, latency %0d refused %0d",
+               StreamLatency, refused_odd, StreamLatency + 1, refused_even);
+    end
+
+    check(seen_fill_backpressure > 0, "fill backpressure not exercised");
+    check(seen_fill_blocked > 0, "fill behind a lane access not exercised");
+    check(seen_wb_lost_to_fill > 0, "writeback read behind a fill not exercised");
+    check(seen_flush > 0, "flush not exercised");
+    check(seen_flush_kill > 0, "flush of a buffered fill not exercised");
+    check(seen_port_conflict > 0, "two lane requests for one bank port not exercised");
     check(seen_full_refusal > 0, "full bank refusal not exercised");
     check(seen_reserve_refusal > 0, "reserve refusal not exercised");
     check(seen_reserve_grant > 0, "reserve grant not exercised");
     check(seen_multi_free > 0, "several releases in one bank not exercised");
     check(seen_lookup_hit > 0, "lookup hit not exercised");
     check(seen_class_conflict > 0, "read class conflict not exercised");
-    check(seen_key_reuse > 0, "key reuse within two cycles of its release not exercised");
+    check(seen_key_reuse > 0, "key reuse bank_sector two cycles of its release not exercised");
     $display(
         "scenarios: full %0d reserve-refused %0d reserve-granted %0d multi-free %0d hits %0d conflicts %0d reuse %0d",
         seen_full_refusal, seen_reserve_refusal, seen_reserve_grant, seen_multi_free,
         seen_lookup_hit, seen_class_conflict, seen_key_reuse);
+    $display(
+        "fills: backpressure %0d blocked %0d, writeback behind fill %0d, flushes %0d killed %0d, port conflicts %0d",
+        seen_fill_backpressure, seen_fill_blocked, seen_wb_lost_to_fill, seen_flush,
+        seen_flush_kill, seen_port_conflict);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
