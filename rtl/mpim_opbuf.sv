@@ -208,15 +208,16 @@ module mpim_opbuf
   end
 
   // read return, bank index carried to the stage that selects the bank
+  localparam int unsigned BankDataLatency = 3;
+
+  if (BufReadLatency != BankDataLatency + 1) begin : g_latency_check
+    $error("BufReadLatency must be %0d, a bank output and one bank select", BankDataLatency + 1);
+  end
+
   logic [NumReaders-1:0] reader_grant;
   buf_rreq_t [NumReaders-1:0] reader_req;
-  logic [NumReaders-1:0] return_valid_s1_q;
-  logic [NumReaders-1:0] return_valid_s2_q;
-  logic [NumReaders-1:0] return_valid_s3_q;
-  logic [NumReaders-1:0] return_valid_q;
-  logic [NumReaders-1:0][BankW-1:0] return_bank_s1_q;
-  logic [NumReaders-1:0][BankW-1:0] return_bank_s2_q;
-  logic [NumReaders-1:0][BankW-1:0] return_bank_s3_q;
+  logic [BufReadLatency:1][NumReaders-1:0] return_valid_q;
+  logic [BankDataLatency:1][NumReaders-1:0][BankW-1:0] return_bank_q;
   beat_data_t [NumReaders-1:0] return_data_q;
 
   assign reader_grant = {opbuf_wb_rd_ready_o, opbuf_lanes_rd_ready_o};
@@ -224,44 +225,37 @@ module mpim_opbuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      return_valid_s1_q <= '0;
-      return_valid_s2_q <= '0;
-      return_valid_s3_q <= '0;
       return_valid_q <= '0;
     end else begin
-      return_valid_s1_q <= reader_grant;
-      return_valid_s2_q <= return_valid_s1_q;
-      return_valid_s3_q <= return_valid_s2_q;
-      return_valid_q <= return_valid_s3_q;
+      return_valid_q <= {return_valid_q[BufReadLatency-1:1], reader_grant};
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned reader = 0; reader < NumReaders; reader++) begin
       if (reader_grant[reader]) begin
-        return_bank_s1_q[reader] <= reader_req[reader].bank[BankW-1:0];
+        return_bank_q[1][reader] <= reader_req[reader].bank[BankW-1:0];
       end
-      if (return_valid_s1_q[reader]) begin
-        return_bank_s2_q[reader] <= return_bank_s1_q[reader];
+      for (int unsigned stage = 2; stage <= BankDataLatency; stage++) begin
+        if (return_valid_q[stage-1][reader]) begin
+          return_bank_q[stage][reader] <= return_bank_q[stage-1][reader];
+        end
       end
-      if (return_valid_s2_q[reader]) begin
-        return_bank_s3_q[reader] <= return_bank_s2_q[reader];
-      end
-      if (return_valid_s3_q[reader]) begin
+      if (return_valid_q[BankDataLatency][reader]) begin
         if (reader < NumLaneSlices) begin
-          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindA];
+          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindA];
         end else if (reader < NumLaneReads) begin
-          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindB];
+          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindB];
         end else begin
-          return_data_q[reader] <= bank_rd_data[return_bank_s3_q[reader]][KindWb];
+          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindWb];
         end
       end
     end
   end
 
-  assign opbuf_lanes_rd_valid_o = return_valid_q[NumLaneReads-1:0];
+  assign opbuf_lanes_rd_valid_o = return_valid_q[BufReadLatency][NumLaneReads-1:0];
   assign opbuf_lanes_rd_data_o = return_data_q[NumLaneReads-1:0];
-  assign opbuf_wb_rd_valid_o = return_valid_q[NumReaders-1:NumLaneReads];
+  assign opbuf_wb_rd_valid_o = return_valid_q[BufReadLatency][NumReaders-1:NumLaneReads];
   assign opbuf_wb_rd_data_o = return_data_q[NumReaders-1:NumLaneReads];
 
   // lookup answers

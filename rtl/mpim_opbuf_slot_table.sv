@@ -184,6 +184,12 @@ module mpim_opbuf_slot_table
     end
   end
 
+  // command bits above the queue depth are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flush_cmd;
+  assign unused_flush_cmd = ^flush_cmd_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
       flush_kill_o[slot] = flush_valid_i && (state_q[slot] != SlotFree)
