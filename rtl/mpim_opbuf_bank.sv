@@ -121,12 +121,30 @@ module mpim_opbuf_bank
       .grant_o(lane_pick[port])
     );
 
+    // The mapping follows the port, not a lookup of the slot, because a slot
+    // lookup would sit on every ready path. A lane B read always names a slot
+    // allocated for operand B, and every other lane or writeback access a slot
+    // that is not.
+    sub_mask_t [NumLaneSlices-1:0] req_sub;
+
+    for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_req_sub
+      if (port == PortWrite) begin : g_write
+        assign req_sub[slice] = sub_mask(lane_wr_beat_i[slice][SubBankW-1:0], 1'b0);
+      end else begin : g_read
+        localparam int unsigned Reader = (port - PortA) * NumLaneSlices + slice;
+
+        assign req_sub[slice] = sub_mask(lane_rd_i[Reader].beat[SubBankW-1:0], port == PortB);
+      end
+    end
+
     always_comb begin
       lane_slot[port] = '0;
       lane_beat[port] = '0;
       lane_release[port] = 1'b0;
+      lane_sub[port] = '0;
       for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
         if (lane_pick[port][slice]) begin
+          lane_sub[port] |= req_sub[slice];
           if (port == PortWrite) begin
             lane_slot[port] |= lane_wr_slot_i[slice];
             lane_beat[port] |= lane_wr_beat_i[slice];
@@ -140,9 +158,6 @@ module mpim_opbuf_bank
     end
 
     assign lane_valid[port] = (req != '0);
-    assign lane_sub[port] = sub_mask(
-      lane_beat[port][SubBankW-1:0], shift[lane_slot[port][BankSlotW-1:0]]
-    );
   end
 
   // write, then a, then b on a shared sub-bank
@@ -155,10 +170,12 @@ module mpim_opbuf_bank
                        && !(lane_valid[PortWrite] && ((lane_sub[PortB] & lane_sub[PortWrite]) != '0))
                        && !(lane_valid[PortA] && ((lane_sub[PortB] & lane_sub[PortA]) != '0));
 
+  // A lane port that loses wants a sub-bank that a winner already holds, so
+  // the requests alone give the taken set, without waiting for the grants.
   always_comb begin
     lane_taken = '0;
     for (int unsigned port = 0; port < NumLanePorts; port++) begin
-      lane_taken |= lane_ok[port] ? lane_sub[port] : '0;
+      lane_taken |= lane_valid[port] ? lane_sub[port] : '0;
     end
   end
 
@@ -239,8 +256,9 @@ module mpim_opbuf_bank
 
   assign wb_hit = wb_reserve_q & wb_rd_req_i;
   assign wb_valid = (wb_hit != '0);
-  assign wb_sub = sub_mask(wb_sel.beat[SubBankW-1:0], shift[wb_sel.slot[BankSlotW-1:0]]);
-  assign wb_blocked = lane_taken | (fill_valid ? fill_sub : '0);
+  assign wb_sub = sub_mask(wb_sel.beat[SubBankW-1:0], 1'b0);
+  // a fill dropped by a flush still holds back the writeback read for a cycle
+  assign wb_blocked = lane_taken | (fill_head_valid ? fill_sub : '0);
   assign wb_ok = wb_valid && ((wb_sub & wb_blocked) == '0);
   assign wb_rd_grant_o = wb_ok ? wb_hit : '0;
 
@@ -369,13 +387,9 @@ module mpim_opbuf_bank
   beat_data_t [NumReadKinds-1:0] rd_data_q;
 
   assign kind_grant = {wb_ok, lane_ok[PortB], lane_ok[PortA]};
-  assign kind_sub[KindA] = sub_of(
-    lane_beat[PortA][SubBankW-1:0], shift[lane_slot[PortA][BankSlotW-1:0]]
-  );
-  assign kind_sub[KindB] = sub_of(
-    lane_beat[PortB][SubBankW-1:0], shift[lane_slot[PortB][BankSlotW-1:0]]
-  );
-  assign kind_sub[KindWb] = sub_of(wb_sel.beat[SubBankW-1:0], shift[wb_sel.slot[BankSlotW-1:0]]);
+  assign kind_sub[KindA] = sub_of(lane_beat[PortA][SubBankW-1:0], 1'b0);
+  assign kind_sub[KindB] = sub_of(lane_beat[PortB][SubBankW-1:0], 1'b1);
+  assign kind_sub[KindWb] = sub_of(wb_sel.beat[SubBankW-1:0], 1'b0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

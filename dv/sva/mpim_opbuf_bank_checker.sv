@@ -2,24 +2,34 @@ module mpim_opbuf_bank_checker
   import mpim_pkg::*;
 #(
   parameter int unsigned NumPorts = DefNumPorts,
+  parameter int unsigned SlotsPerBank = DefSlotsPerBank,
+  localparam int unsigned BankSlotW = $clog2(SlotsPerBank),
+  localparam int unsigned NumLaneReads = 2 * NumLaneSlices,
   localparam int unsigned NumSubBanks = 4,
   localparam int unsigned NumLanePorts = 3
 ) (
   input logic clk_i,
   input logic rst_ni,
 
-  input logic [NumLanePorts-1:0]                  lane_ok,
-  input logic [NumLanePorts-1:0][NumSubBanks-1:0] lane_sub,
-  input logic                                     fill_ok,
-  input logic                                     fill_valid,
-  input logic [ NumSubBanks-1:0]                  fill_sub,
-  input logic                                     fill_head_valid,
-  input logic                                     fill_head_kill,
-  input logic                                     wb_ok,
-  input logic [ NumSubBanks-1:0]                  wb_sub,
-  input logic [ NumSubBanks-1:0]                  lane_taken,
-  input logic [    NumPorts-1:0]                  wb_reserve_q,
-  input logic [    NumPorts-1:0]                  lookup_reserve_q
+  input logic      [ NumLanePorts-1:0]                  lane_ok,
+  input logic      [ NumLanePorts-1:0][NumSubBanks-1:0] lane_sub,
+  input logic                                           fill_ok,
+  input logic                                           fill_valid,
+  input logic      [  NumSubBanks-1:0]                  fill_sub,
+  input logic                                           fill_head_valid,
+  input logic                                           fill_head_kill,
+  input logic                                           wb_ok,
+  input logic      [  NumSubBanks-1:0]                  wb_sub,
+  input logic      [  NumSubBanks-1:0]                  lane_taken,
+  input logic      [     NumPorts-1:0]                  wb_reserve_q,
+  input logic      [ SlotsPerBank-1:0]                  shift,
+  input logic      [ NumLaneReads-1:0]                  lane_rd_grant_o,
+  input buf_rreq_t [ NumLaneReads-1:0]                  lane_rd_i,
+  input logic      [NumLaneSlices-1:0]                  lane_wr_grant_o,
+  input slot_idx_t [NumLaneSlices-1:0]                  lane_wr_slot_i,
+  input logic      [     NumPorts-1:0]                  wb_rd_grant_o,
+  input buf_rreq_t [     NumPorts-1:0]                  wb_rd_i,
+  input logic      [     NumPorts-1:0]                  lookup_reserve_q
 );
 
   default clocking @(posedge clk_i);
@@ -49,6 +59,36 @@ module mpim_opbuf_bank_checker
     else $error("lane port %0d names more than one sub-bank", port);
   end
 
+  // the port decides the beat mapping, so every access must name a slot of that mapping
+  for (genvar reader = 0; reader < NumLaneReads; reader++) begin : g_lane_read
+    assert property (lane_rd_grant_o[reader]
+                     |-> shift[lane_rd_i[reader].slot[BankSlotW-1:0]] == (reader >= NumLaneSlices))
+    else $error("lane read %0d names a slot of the other beat mapping", reader);
+  end
+
+  for (genvar writer = 0; writer < NumLaneSlices; writer++) begin : g_lane_write
+    assert property (lane_wr_grant_o[writer] |-> !shift[lane_wr_slot_i[writer][BankSlotW-1:0]])
+    else $error("result write %0d names a slot allocated for operand b", writer);
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wb_read
+    assert property (wb_rd_grant_o[port] |-> !shift[wb_rd_i[port].slot[BankSlotW-1:0]])
+    else $error("writeback read %0d names a slot allocated for operand b", port);
+  end
+
+  // the taken set from the lane requests equals the one from the lane grants
+  logic [NumSubBanks-1:0] granted_subs;
+
+  always_comb begin
+    granted_subs = '0;
+    for (int unsigned port = 0; port < NumLanePorts; port++) begin
+      granted_subs |= lane_ok[port] ? lane_sub[port] : '0;
+    end
+  end
+
+  assert property (lane_taken == granted_subs)
+  else $error("sub-banks taken by lane requests differ from those granted");
+
   // lanes, then fills, then writeback reads
   assert property (fill_valid && ((fill_sub & lane_taken) == '0) |-> fill_ok)
   else $error("fill refused a free sub-bank");
@@ -64,4 +104,7 @@ module mpim_opbuf_bank_checker
 
 endmodule
 
-bind mpim_opbuf_bank mpim_opbuf_bank_checker #(.NumPorts(NumPorts)) u_checker (.*);
+bind mpim_opbuf_bank mpim_opbuf_bank_checker #(
+  .NumPorts(NumPorts),
+  .SlotsPerBank(SlotsPerBank)
+) u_checker (.*);

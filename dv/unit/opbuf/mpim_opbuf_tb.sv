@@ -283,7 +283,7 @@ module mpim_opbuf_tb;
   int fill_slots[NumBanks][$];
   int write_cands[$];
   int result_cands[$];
-  int lane_read_cands[$];
+  int lane_read_cands[2][$];
   int wb_read_cands[$];
   int held_slots[NumBanks][$];
   bit release_requested[NumBanks*NumSlots];
@@ -304,7 +304,8 @@ module mpim_opbuf_tb;
   function automatic void gather();
     write_cands.delete();
     result_cands.delete();
-    lane_read_cands.delete();
+    lane_read_cands[0].delete();
+    lane_read_cands[1].delete();
     wb_read_cands.delete();
     for (int ref_id = 0; ref_id < NumBanks * NumSlots; ref_id++) begin
       release_requested[ref_id] = 1'b0;
@@ -330,8 +331,9 @@ module mpim_opbuf_tb;
               fill_slots[bank].push_back(slot);
             end
           end
+          // b slots are read by the b readers only, and never hold results
           SlotSourceValid: begin
-            lane_read_cands.push_back(ref_id);
+            lane_read_cands[model_shift[bank][slot]].push_back(ref_id);
             if (model_role[bank][slot] == RoleResult) begin
               if (model_written[bank][slot] == AllBeats) begin
                 result_cands.push_back(ref_id);
@@ -443,9 +445,15 @@ module mpim_opbuf_tb;
     if (flush_sel < 0 && !directed && chance(1) && chance(30)) begin
       flush_sel = $urandom_range(QueueDepth - 1);
       flush_quiet = 0;
+      // mostly a command with fill beats still buffered, so that the flush drops them
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        if (model_skid[bank].size() > 1 && chance(70)) begin
+          flush_sel = key_cmd(model_key[bank][model_skid[bank][$].slot]);
+        end
+      end
     end else if (flush_sel >= 0) begin
       flush_quiet = flush_busy() ? 0 : flush_quiet + 1;
-      if (flush_quiet > int'(BufReadLatency)) begin
+      if (flush_quiet > 1) begin
         flush_valid = 1'b1;
         flush_cmd = cmd_idx_t'(flush_sel);
       end
@@ -454,7 +462,7 @@ module mpim_opbuf_tb;
     for (int bank = 0; bank < NumBanks; bank++) begin
       alloc_valid[bank] = chance(rate_alloc);
       alloc[bank].use_reserve = chance(rate_reserve);
-      alloc[bank].ready_on_fill = chance(40);
+      alloc[bank].ready_on_fill = 1'b0;
       alloc[bank].cmd = '0;
       alloc[bank].operand = OperandA;
       alloc[bank].round = '0;
@@ -481,6 +489,7 @@ module mpim_opbuf_tb;
           alloc[bank].operand = operand_e'(key / KeysPerOperand);
           alloc[bank].cmd = cmd_idx_t'((key % KeysPerOperand) / NumRounds);
           alloc[bank].round = round_t'(key % NumRounds);
+          alloc[bank].ready_on_fill = (alloc[bank].operand != OperandB) && chance(40);
         end
       end
 
@@ -523,8 +532,8 @@ module mpim_opbuf_tb;
     for (int reader = 0; reader < NumLaneReads; reader++) begin
       lane_rd_valid[reader] = 1'b0;
       lane_rd[reader] = '0;
-      if (lane_read_cands.size() != 0 && chance(rate_read)) begin
-        int ref_id = pick(lane_read_cands);
+      if (lane_read_cands[reader/NumLaneSlices].size() != 0 && chance(rate_read)) begin
+        int ref_id = pick(lane_read_cands[reader/NumLaneSlices]);
         int bank = ref_id / NumSlots;
         int slot = ref_id % NumSlots;
         // a slot named in this cycle's result-ready is no longer a lane source
@@ -752,7 +761,8 @@ module mpim_opbuf_tb;
             if (head.last) begin
               model_state[bank][head.slot] = model_ready_on_fill[bank][head.slot] ? SlotResultReady
                                                                                  : SlotSourceValid;
-              model_role[bank][head.slot] = chance(50) ? RoleResult : RoleSource;
+              model_role[bank][head.slot] = (chance(50) && !model_shift[bank][head.slot])
+                                          ? RoleResult : RoleSource;
             end
           end
         end
