@@ -101,6 +101,7 @@ module mpim_opbuf_bank
   beat_idx_t [NumLanePorts-1:0] lane_beat;
   logic [NumLanePorts-1:0] lane_release;
   sub_mask_t [NumLanePorts-1:0] lane_sub;
+  sub_mask_t [NumLanePorts-1:0] lane_wanted;
 
   for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_port
     logic [NumLaneSlices-1:0] req;
@@ -158,6 +159,13 @@ module mpim_opbuf_bank
     end
 
     assign lane_valid[port] = (req != '0);
+
+    always_comb begin
+      lane_wanted[port] = '0;
+      for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+        lane_wanted[port] |= req[slice] ? req_sub[slice] : '0;
+      end
+    end
   end
 
   // write, then a, then b on a shared sub-bank
@@ -254,11 +262,18 @@ module mpim_opbuf_bank
     end
   end
 
-  assign wb_hit = wb_reserve_q & wb_rd_req_i;
+  assign wb_hit   = wb_reserve_q & wb_rd_req_i;
   assign wb_valid = (wb_hit != '0);
-  assign wb_sub = sub_mask(wb_sel.beat[SubBankW-1:0], 1'b0);
-  // a fill dropped by a flush still holds back the writeback read for a cycle
-  assign wb_blocked = lane_taken | (fill_head_valid ? fill_sub : '0);
+  assign wb_sub   = sub_mask(wb_sel.beat[SubBankW-1:0], 1'b0);
+  // The writeback read gives way to every sub-bank that a lane request names,
+  // granted or not, and to a buffered fill even if a flush drops it, which
+  // keeps the lane arbiters and the flush off the writeback ready path.
+  always_comb begin
+    wb_blocked = fill_head_valid ? fill_sub : '0;
+    for (int unsigned port = 0; port < NumLanePorts; port++) begin
+      wb_blocked |= lane_wanted[port];
+    end
+  end
   assign wb_ok = wb_valid && ((wb_sub & wb_blocked) == '0);
   assign wb_rd_grant_o = wb_ok ? wb_hit : '0;
 
