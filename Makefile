@@ -71,7 +71,7 @@ test-model:
 # the unit models; needs FLOW_HOME (the OpenROAD flow) and runs outside CI
 SYNTH_UNITS := mpim_vault_port mpim_sequencer mpim_regs mpim_fetch mpim_writeback mpim_host_port
 SYNTH_LANES_PARTS := mpim_lanes_fma
-SYNTH_OPBUF_PARTS := mpim_opbuf_access_xbar mpim_opbuf_lookup_xbar mpim_opbuf_bank
+SYNTH_OPBUF_PARTS := mpim_opbuf_bank
 SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_LANES_PARTS) mpim_lanes $(SYNTH_OPBUF_PARTS) mpim_opbuf
 
 .PHONY: synth
@@ -85,8 +85,7 @@ synth-mpim_lanes: $(addprefix synth-,$(SYNTH_LANES_PARTS))
 synth-mpim_opbuf: $(addprefix synth-,$(SYNTH_OPBUF_PARTS))
 	MPIM_UNITS="$(SYNTH_OPBUF_PARTS)" bash syn/run.sh mpim_opbuf
 
-synth-mpim_opbuf_access_xbar:
-	MPIM_ABC_FAST=1 bash syn/run.sh mpim_opbuf_access_xbar
-
 synth-%:
 	bash syn/run.sh $*
+
+include dv/formal/formal.mk
