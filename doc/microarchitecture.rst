@@ -81,33 +81,48 @@ FILL, whose slot is in D's own bank.
 Fetch
 -----
 
-``mpim_fetch`` has one walker per port. For each visible command with
-``run`` set it visits the port's sectors in sector-index order, A before B
-at one index, and D for FILL. For each it requests a slot in the port's
-bank (``fetch_opbuf_alloc``) and then, for A and B, a sector read
-(``fetch_vp_ar``) under one of the port's engine read tags. A FILL slot is
-written with the pattern through the fill port in eight beats instead.
-``use_reserve`` is set only when the walker's command is the oldest command
-still allocating anywhere, that is the oldest of all walkers' current
-commands. ``ready_on_fill`` is set for a COPY source and a FILL slot.
+``mpim_fetch`` decodes every visible entry once into the fields that the
+walkers use (class, sector count, first and B operand bases, fill scalar)
+and into a per-port work mask, which is the operand's sector span rotated
+to its first port. Each port's walker keeps a todo bit per entry and picks,
+in every cycle, the oldest entry that is todo, has ``run`` set and has work
+on its port, searching from the registered head. The picked command's
+fields are selected by the registered index, and its visits (lower index
+first, A before B at one index, D for FILL) are issued one per cycle, so a
+command without work on the port, with ``run`` low or of zero length costs
+no cycle.
 
-Read data arrives on ``vp_fetch_r`` in any order across tags, with the beats
-of one tag in order. Each beat is written through the fill port to the slot
-held by its tag, with ``last`` on the eighth beat. The walker never stalls
-on R. ``fetch_seq_src_done[e]`` is high when no walker will issue another
-read for entry ``e`` and none of its reads is outstanding. A read with an
-error response sets ``fetch_seq_read_err[e]`` with the lowest failing
-sector index, operand A before B, and its slot is still filled and
-released as usual.
+A visit raises an allocation request only while the command's ``run`` is
+set and its source wait is low (FILL ignores the wait), and only after
+reserving an engine read tag and a place in the AR queue, or a place in the
+FILL job queue. A port has 32 engine tags and takes a new one only while
+fewer than ENGINE_READ_TAGS are held. The request, ``use_reserve``
+included, is held until accepted. If ``run`` has fallen when it is
+accepted, no read is issued, the tag is freed and the slot is left for the
+flush. ``use_reserve`` is set only when the walker's command is the oldest
+command still allocating anywhere.
 
-A port that is out of tags or out of slots stops only its own walker.
+Read data enters a two-beat skid buffer whose fill level drives
+``fetch_vp_r_ready``, and each beat is written to its tag's slot through a
+fill register that holds it until ``opbuf_fetch_fill_ready``. FILL pattern
+beats use that register only when no read data waits. A read error is
+recorded only while the command's ``run`` is set, with the lowest failing
+sector index, operand A before B, in ``fetch_seq_read_err[e]``.
+``fetch_seq_src_done[e]`` rises once no walker still has ``e`` to visit, no
+allocation request of ``e`` waits, and every read and fill of ``e`` has been
+accepted by the buffer.
 
 Operand buffer
 --------------
 
-Each bank holds ``SlotsPerBank`` slots of one sector. A slot's beat ``b``
-lives in sub-bank ``b mod 4`` at row ``{slot, b / 4}``, so a bank is four
-single-port RAMs of 64 rows of 256 bits behind ``mpim_ram_1rw``.
+Each bank holds ``SlotsPerBank`` slots of one sector and is four
+single-port RAMs of 64 rows of 256 bits behind ``mpim_ram_1rw``. Beat ``b``
+of a slot sits at row ``{slot, b / 4}`` of sub-bank ``b mod 4``, and a slot
+allocated for operand B uses sub-bank ``(b + 2) mod 4``. With A, B and the
+destination congruent modulo 8 KiB, the A and B reads of one beat then land
+on different sub-banks of one bank. Fills take the mapping from the slot
+and every other access from its port, so a lane B read names a B slot and
+every other lane or writeback access a slot that is not.
 
 Allocation. ``opbuf_fetch_alloc_ready[p]`` and ``opbuf_fetch_alloc_slot[p]``
 are valid in the same cycle as the request and depend only on the bank's
@@ -116,36 +131,52 @@ request is granted only while more than ``SlotReserve`` slots are free. A
 granted slot moves to FILLING with a use count of one and records
 ``(cmd, operand, round)`` in the bank's slot map.
 
-Fills. Fill writes are always accepted and have the first claim on their
-sub-bank. The write with ``last`` moves the slot to SOURCE_VALID, or to
-RESULT_READY when it was allocated with ``ready_on_fill``.
+Access ports. A bank has one fill, one result-write, one lane A, one lane
+B and one writeback-read port, and a sub-bank grants one access per cycle
+in the order result write, A read, B read, fill, writeback read. Lane
+accesses come first because a lane reader that loses a cycle can only
+catch up while the lanes stall. The lane ports choose round-robin among
+the eight slices that name the bank, and each lane reader chooses among
+the 32 banks' registered outputs of its kind.
 
-Lookups. A lookup names a bank and ``(cmd, operand, round)``. It is granted
-when ``ready`` is high and answered ``LookupLatency`` cycles later with
-``hit``, the slot and its state. A lookup of an entry that is not yet
-allocated answers with ``hit`` low, and the requester asks again later.
-Because a slot's state only advances until its last use is released, an
-answer that shows the state a requester needs stays true until that
-requester releases the slot.
+============================ ==================================================
+Request                      Ready
+============================ ==================================================
+lane read, result write      same cycle, when the bank port picks it and its
+                             sub-bank is free of higher-priority accesses
+writeback read or lookup     same cycle, only for the requester that the bank
+                             reserved in the previous cycle (round-robin among
+                             the requesters valid then); a read also waits
+                             while a lane request or a buffered fill of the
+                             bank names its sub-bank
+lane lookup                  always
+fill                         from registered state, while the bank's
+                             four-beat fill buffer has room
+============================ ==================================================
 
-Reads and writes. A read request names ``(bank, slot, beat)``. It is granted
-when ``ready`` is high, and its data comes back with ``rd_valid`` exactly
-three cycles later, so a requester's answers come back in
-request order. A read with ``release_use`` set ends that requester's use of
-the slot. A slot whose use count reaches zero is freed and its map entry
-cleared. Lane result writes are granted likewise, and
-``lanes_opbuf_result_ready`` moves a slot from SOURCE_VALID to
-RESULT_READY after all eight result beats of its sector were written.
+A fill beat that is not taken stays valid and unchanged. Taken beats are
+written in order as soon as no lane access holds their sub-bank. The fill
+with ``last`` moves the slot to SOURCE_VALID, or to RESULT_READY when it
+was allocated with ``ready_on_fill``. Read data returns ``BufReadLatency``
+(4) cycles after the grant, in request order per requester, and lookups
+answer ``LookupLatency`` (2) cycles after the grant with ``hit``, the slot
+and its state. A lookup of an entry that is not yet allocated answers with
+``hit`` low, and the requester asks again later. A read with
+``release_use`` set ends that requester's use of the slot, and a slot whose
+use count reaches zero is freed and its map entry cleared. Lane result
+writes are granted like reads, and ``lanes_opbuf_result_ready`` moves a slot
+from SOURCE_VALID to RESULT_READY after all eight result beats of its
+sector were written.
 
-Each sub-bank grants one access per cycle in this order: fill, lane result
-write, lane read, writeback read. Requesters of one class are served
-round-robin, and the lowest free slot is granted on allocation.
+Flush. ``seq_opbuf_flush`` frees every slot of the entry in every bank,
+whatever its state and use count, one cycle after the pulse, and clears its
+map entries. Buffered fill beats of those slots are dropped without a RAM
+write. A lookup granted in the flush cycle already misses, and flushed or
+released slots are free for allocation three cycles later.
 
-A lookup granted in cycle ``t`` answers as of the end of that cycle,
-including its allocations, fills, result-ready events and releases. A
-read granted at ``t`` returns the data as it stood after every write
-granted up to ``t``. A slot released by a read granted at ``t`` is free for
-allocation, and counts toward the reserve, from ``t + 3``.
+The congruent stream is free of sub-bank conflicts when the cycles from a
+slice's operand read grant to its result write grant are odd, or lie
+between 8 and 24 modulo 32. The lanes take about 16.
 
 Lanes
 -----
