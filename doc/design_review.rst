@@ -129,3 +129,139 @@ Second review
      - medium
      - The engine holds at most 15 read tags per port, and the deficit counter counts engine read and write beats.
      - 15 engine tags and a deficit counter over read and write beats in the RTL. The host-share target is not yet measured.
+
+Buffer network, walker and tag-limit amendment
+----------------------------------------------
+
+A code review of the first landed RTL found the faults CR1 to CR8. The
+plan was amended (per-bank buffer ports, pipelined walkers, an APB
+register for the engine's read-tag limit) and the amendment was reviewed
+by one reviewer with the requirements and the plan, who found AR1 to AR4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR1
+     - Each of the 48 buffer readers chose among 128 sub-banks and every sub-bank kept arbiters for 56 requesters. Synthesis ran out of 24 GB, so the block could not be built.
+     - high
+     - One port per kind per bank (fill, result write, lane A, lane B, writeback read) and at most one access per sub-bank per cycle. A reader chooses among 32 bank outputs.
+     - @CR1@
+   * - CR2
+     - The writeback walker handled one sector at a time, so a port wrote at best one sector every nine cycles, below the copy target.
+     - high
+     - A four-sector window per port with lookups ahead and reads back to back. A W burst starts once its eight reads are granted.
+     - @CR2@
+   * - CR3
+     - The fetch and writeback walkers spent seek cycles on every queue entry, including entries without a sector on their port.
+     - medium
+     - Per-entry work masks and a priority pick of the oldest entry with work, registered one cycle ahead.
+     - @CR3@
+   * - CR4
+     - Every walker selected a whole command-table entry of about 209 bits, 66 copies in all, and the writeback kept 16 W beats per port.
+     - medium
+     - Fields decoded once per entry and only those a walker uses selected. The W buffer holds 12 beats.
+     - @CR4@
+   * - CR5
+     - A fetch walker withdrew its allocation request without a handshake when its command was cancelled.
+     - high
+     - The request is held until accepted, and a slot granted to a cancelled command is freed by the flush.
+     - Fetch checker assertion (valid until ready, stable payload) in every top-level test.
+   * - CR6
+     - With the engine held to 15 tags per port and 32 host return slots in all, no traffic could put 32 reads outstanding on every port, so the reset corner case was not tested.
+     - medium
+     - ENGINE_READ_TAGS (1 to 32, reset value 15). Host reads use the tags that the engine does not hold, at most 32 outstanding per port.
+     - @CR6@
+   * - CR7
+     - Timing missed by 125 ps in the fetch, 152 ps in the host return path, 36 ps in the lookup network and 389 ps on the host AW handshake.
+     - medium
+     - Head-derived decisions registered in the fetch, return RAM write registered, lane lookups always ready, a register slice on host AW pieces.
+     - @CR7@
+   * - CR8
+     - A slot of a command cancelled or faulted in flight was never freed, and repeated read errors exhausted the buffer.
+     - high
+     - Flush by command from the sequencer once the fetch reports nothing pending and the lanes have passed the entry.
+     - @CR8@
+   * - AR1
+     - On a 16 KiB F32 add stream, fills won their sub-bank against lane reads, and a lane reader that lost a cycle could only catch up while the lanes stalled, which kept the lanes under about 89%.
+     - high
+     - Lane reads and result writes outrank fills, with a four-beat fill buffer per bank and RREADY lowered only when the engine skid buffer is full.
+     - @AR1@
+   * - AR2
+     - A pipelined walker linked to a slot that the producer's last writeback beat freed in the same cycle.
+     - high
+     - A link takes its use in the slot table in the same cycle as its check. Forwarding is not built, so no link is ever made.
+     - not run (forwarding is not built)
+   * - AR3
+     - A return buffer in one RAM could not absorb 32 vault beats per cycle and added two cycles to a no-hazard read.
+     - high
+     - Amendment withdrawn. The return buffer stays, its size is a parameter, and the specification gives the pass-through bandwidth that it allows.
+     - @AR3@
+   * - AR4
+     - A 256 B FILL had no port left to write its pattern.
+     - medium
+     - The fill port takes FILL pattern beats when no read data waits.
+     - @AR4@
+
+Interface amendment
+-------------------
+
+The signals between units that carry source waits, host waits, the slot
+flush and the lanes' progress were reviewed by one reviewer who worked
+from the requirements, the plan and the amendment only. AM1 to AM7 are the
+cases found. F1 was found by the bounded proof of the sequencer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AM1
+     - A flush frees a slot while beats of the cancelled command's read still sit in the bank's fill buffer. The slot goes to a new command and the stale beats complete its fill.
+     - high
+     - The flush drops buffered fill beats of the flushed slots in the same cycle.
+     - ``make test-opbuf`` (flushes that hit buffered fills, 9 to 52 per seed).
+   * - AM2
+     - A host read of D accepted in the same cycle as the descriptor that writes D is checked before the command is visible, passes, and returns old data.
+     - high
+     - The host port keeps the ranges of every descriptor from its handoff, so a command not yet visible is still an earlier command.
+     - @AM2@
+   * - AM3
+     - A FILL of D and a COPY from D handed over in consecutive cycles. The COPY's wait row is computed before the FILL is visible and misses it.
+     - high
+     - The last accept stage compares against the table and against the command one stage ahead.
+     - ``make test-sequencer`` checks ``seq_src_wait`` against its own range model in every cycle.
+   * - AM4
+     - A wait bit set from a stale data-complete state, or a host wait recorded after its host write completed, never falls and hangs the frontier.
+     - high
+     - Both waits are levels. A mask bit is masked with the current data-complete state, and a host wait is the OR of the host accesses that are still pending.
+     - ``make test-sequencer``, and the host port checker.
+   * - AM5
+     - A lanes pointer given as a distance from the head makes a cancelled entry look passed after the head moves, and its slots are flushed under a result write.
+     - high
+     - ``lanes_seq_done_ptr`` is an absolute queue pointer.
+     - Sequencer checker assertion (flush only after the lanes pointer has passed the entry).
+   * - AM6
+     - ENGINE_READ_TAGS written with 0 stops every engine read, and a value above 32 reaches host IDs.
+     - low
+     - Writes of 0 or above 32 get PSLVERR and change nothing.
+     - @AM6@
+   * - AM7
+     - A CONTEXT_DISABLED command never gets a flush, so as first written it was never data-complete.
+     - low
+     - Only entries accepted with ``run`` set and whose ``run`` later falls owe a flush.
+     - ``ctx_disabled`` top-level test.
+   * - F1
+     - Descriptor 0 faults at accept, descriptor 1 is handed over, and HALT_CLEAR takes effect while descriptor 1 is still in the accept pipeline. Descriptor 1 ran instead of being cancelled.
+     - high
+     - A clear that takes effect while a descriptor is in the accept pipeline cancels it.
+     - @F1@
