@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test test-top mutants model clean
+.PHONY: all lint elab test test-top test-quick mutants model clean
 
 all: lint elab test
 
@@ -34,6 +34,25 @@ test:
 
 test-top:
 	bash dv/run_tests.sh
+
+# the tests of the four-port builds only
+test-quick:
+	@mkdir -p $(BUILD_DIR)
+	grep -E '^[a-z_0-9]+ [0-9]+ (full4|intmove4)( |$$)' dv/tests/tests.txt > $(BUILD_DIR)/quick_tests.txt
+	bash dv/run_tests.sh $(BUILD_DIR)/quick_tests.txt
+
+# line and branch coverage of the RTL over a top-level test list, exclusions in dv/tb/mpim_coverage.vlt
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_LIST ?= dv/tests/tests.txt
+
+.PHONY: coverage
+
+coverage:
+	rm -rf $(COVERAGE_DIR)/coverage
+	COVERAGE=1 BUILD_DIR=$(COVERAGE_DIR) bash dv/run_tests.sh $(COVERAGE_LIST); status=$$?; \
+	  verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/coverage/*.dat && \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
+	    $(COVERAGE_DIR)/coverage/*.dat | grep -i "total coverage" && exit $$status
 
 include dv/unit/sequencer/sequencer.mk
 include dv/unit/opbuf/opbuf.mk

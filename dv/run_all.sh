@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
 # make test: the model's self-check, the unit testbenches, then the top-level list
+#
+# The unit testbenches run beside the top-level builds; JOBS bounds the
+# top-level run, and each unit build takes two more.
 set -u
 cd "$(dirname "$0")/.."
 log_dir=${BUILD_DIR:-build}/logs
@@ -7,9 +10,18 @@ mkdir -p "$log_dir"
 passed=0
 failed=0
 blocking=0
+units=(test-model test-sequencer test-opbuf test-fma)
 
-for target in test-model test-sequencer test-opbuf test-fma; do
-  if make --no-print-directory "$target" > "$log_dir/$target.log" 2>&1; then
+for target in "${units[@]}"; do
+  make --no-print-directory "$target" > "$log_dir/$target.log" 2>&1 &
+  echo $! > "$log_dir/$target.pid"
+done
+
+top=$(bash dv/run_tests.sh)
+top_status=$?
+
+for target in "${units[@]}"; do
+  if wait "$(cat "$log_dir/$target.pid")"; then
     echo "PASS $target"
     passed=$((passed + 1))
   else
@@ -17,10 +29,9 @@ for target in test-model test-sequencer test-opbuf test-fma; do
     failed=$((failed + 1))
     blocking=$((blocking + 1))
   fi
+  rm -f "$log_dir/$target.pid"
 done
 
-top=$(bash dv/run_tests.sh)
-top_status=$?
 grep -vE '^[0-9]+ passed, [0-9]+ failed$' <<<"$top"
 counts=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' <<<"$top" | tail -1)
 if [ -z "$counts" ]; then

@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh [test list]; BUILD_DIR and JOBS may be set
+# usage: dv/run_tests.sh [test list]; BUILD_DIR, JOBS, TEST_TIMEOUT and COVERAGE may be set
+#
+# builds: full and intmove at the shipped size, full4 and intmove4 at four
+# ports and four commands (the formal size). A build is reused while its inputs
+# and command line are unchanged.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -7,52 +11,105 @@ list=${1:-dv/tests/tests.txt}
 known=dv/tests/known_issues.txt
 build_dir=${BUILD_DIR:-build/tests}
 jobs=${JOBS:-$(nproc)}
-mkdir -p "$build_dir/logs"
+test_timeout=${TEST_TIMEOUT:-1200}
+mkdir -p "$build_dir/logs" "$build_dir/coverage"
+
+# a compiler cache, when installed, serves rebuilds and the mutant copies
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache} CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
+fi
+
+tb_sources=(dv/tb/mpim_tb_pkg.sv dv/tb/mpim_tb_vault.sv dv/tb/mpim_tb_host.sv
+  dv/tb/mpim_tb_apb.sv dv/tb/mpim_tb.sv)
 
 build() {
-  local name=$1 defines=()
-  rm -f "$build_dir/$name/Vmpim_tb"
-  local checkers
+  local name=$1 build_jobs=$2 variant=${1%4} defines=() checkers sources
+  case "$name" in
+    full | intmove | full4 | intmove4) ;;
+    *)
+      echo "unknown build $name"
+      return 1
+      ;;
+  esac
   checkers=$(ls dv/sva/*.sv)
+
   # the integer-and-move build has no floating-point unit to bind to
-  if [ "$name" = intmove ]; then
-    defines=(+define+MPIM_INTMOVE)
+  if [ "$variant" = intmove ]; then
+    defines+=(+define+MPIM_INTMOVE)
     checkers=$(grep -v mpim_lanes_fma_checker <<<"$checkers")
   fi
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique --timescale 1ns/1ps \
-    "${defines[@]}" -f "rtl/mpim_$name.f" dv/models/fakeram7_64x256.sv \
-    $checkers \
-    dv/tb/mpim_tb_pkg.sv dv/tb/mpim_tb_vault.sv dv/tb/mpim_tb_host.sv \
-    dv/tb/mpim_tb_apb.sv dv/tb/mpim_tb.sv \
-    $(ls dv/model/*.c | grep -v selftest) \
-    -Idv/tb -Idv/model -CFLAGS "-O0 -I$PWD/dv/model" -LDFLAGS -lm \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$jobs" \
-    >"$build_dir/logs/build_$name.log" 2>&1
+  [ "$variant" != "$name" ] && defines+=(+define+MPIM_TB_SMALL)
+  local coverage=()
+  [ -n "${COVERAGE:-}" ] && coverage=(--coverage-line dv/tb/mpim_coverage.vlt)
+
+  local command=(verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
+    --x-initial unique --x-assign unique --timescale 1ns/1ps "${coverage[@]}"
+    "${defines[@]}" -f "rtl/mpim_$variant.f" dv/models/fakeram7_64x256.sv
+    dv/tb/mpim_tb.vlt $checkers "${tb_sources[@]}"
+    $(ls dv/model/*.c | grep -v selftest)
+    -Idv/tb -Idv/model -CFLAGS "-O0 -I$PWD/dv/model" -LDFLAGS -lm
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$build_jobs")
+
+  # the stamp covers every file the build reads, and the command line
+  sources=$(cat "rtl/mpim_$variant.f"; echo dv/models/fakeram7_64x256.sv;
+    echo "$checkers"; printf '%s\n' "${tb_sources[@]}" dv/tb/*.svh dv/tb/*.vlt dv/model/*)
+  local stamp
+  stamp=$( (echo "${command[*]}"; cat $sources) | sha256sum | cut -d' ' -f1)
+  if [ -x "$build_dir/$name/Vmpim_tb" ] && [ "$(cat "$build_dir/$name/stamp" 2>/dev/null)" = "$stamp" ]; then
+    echo "build $name reused"
+    return 0
+  fi
+
+  rm -f "$build_dir/$name/Vmpim_tb" "$build_dir/$name/stamp"
+  local start=$SECONDS
+  if "${command[@]}" >"$build_dir/logs/build_$name.log" 2>&1 && [ -x "$build_dir/$name/Vmpim_tb" ]; then
+    echo "$stamp" >"$build_dir/$name/stamp"
+    echo "build $name done in $((SECONDS - start)) s"
+  else
+    echo "build $name failed, see $build_dir/logs/build_$name.log"
+    return 1
+  fi
 }
 
 run() {
   local name=$1 seed=$2 build=$3
   shift 3
   local log="$build_dir/logs/${name}_${build}_$seed.log" result
-  timeout 1200 "$build_dir/$build/Vmpim_tb" +TEST="$name" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+  local coverage=()
+  [ -n "${COVERAGE:-}" ] && coverage=(+verilator+coverage+file+"$build_dir/coverage/${name}_${build}_$seed.dat")
+  if [ ! -x "$build_dir/$build/Vmpim_tb" ]; then
+    echo "FAIL $name $build seed $seed: build $build missing"
+    return
+  fi
+  timeout "$test_timeout" "$build_dir/$build/Vmpim_tb" +TEST="$name" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage[@]}" "$@" >"$log" 2>&1
   local rc=$?
   result=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
   if [ $rc -eq 0 ] && [[ $result == PASS* ]]; then
     echo "PASS $name $build seed $seed"
+  elif [ $rc -eq 124 ]; then
+    echo "FAIL $name $build seed $seed: wall-clock time-out after $test_timeout s ($log)"
   else
     echo "FAIL $name $build seed $seed: ${result:-exit code $rc} ($log)"
   fi
 }
 export -f run
-export build_dir
+export build_dir test_timeout COVERAGE
 
 tests=$(grep -vE '^\s*(#|$)' "$list")
-for name in $(awk '{print $3}' <<<"$tests" | sort -u); do
-  build "$name" || echo "build $name failed, see $build_dir/logs/build_$name.log"
+builds=$(awk '{print $3}' <<<"$tests" | sort -u)
+
+# every build at once, sharing the jobs
+count=$(wc -w <<<"$builds")
+per_build=$(((jobs + count - 1) / count))
+for name in $builds; do
+  build "$name" "$per_build" &
 done
+wait
 
 results=$(xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ <<<"$tests")
 

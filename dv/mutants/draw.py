@@ -3,11 +3,14 @@
 
 Lines are drawn with shuf from the unit's files, keeping only lines where
 an operator of the fixed list applies. Half of each draw is control logic.
-Rows are only ever added, never rewritten.
+Rows are only ever added, never rewritten. The drop command removes rows
+whose drawn text is gone from their file, and rows named on the command line,
+which must be rows that the mutant run reported as not building.
 """
 import argparse
 import re
 import subprocess
+import sys
 from pathlib import Path
 
 TABLE = Path(__file__).with_name("mutants.tsv")
@@ -45,7 +48,28 @@ def mutate(text):
     return None
 
 
+def drop(ids):
+    rows = TABLE.read_text().splitlines(keepends=True)
+    kept = []
+    for row in rows:
+        fields = row.rstrip("\n").split("\t")
+        if not row.startswith("M"):
+            kept.append(row)
+            continue
+        path = Path(fields[2])
+        gone = not path.exists() or fields[5] not in (text.strip() for text in
+                                                      path.read_text().splitlines())
+        if gone or fields[0] in ids:
+            print(f"dropped {fields[0]}: {'text gone' if gone else 'does not build'}")
+        else:
+            kept.append(row)
+    TABLE.write_text("".join(kept))
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "drop":
+        drop(set(sys.argv[2:]))
+        return
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
     parser.add_argument("count", type=int)
@@ -64,7 +88,8 @@ def main():
             candidates[kind].append(f"{name}\t{number}")
 
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
-    next_id = sum(1 for row in rows if row.startswith("M")) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")),
+                  default=0) + 1
     for kind, want in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
         pool = "\n".join(candidates[kind]) + "\n"
         drawn = subprocess.run(["shuf", "-n", str(want)], input=pool, text=True,

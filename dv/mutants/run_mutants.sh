@@ -1,41 +1,77 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv whose unit is listed in enabled_units.txt to a
 # copy of the tree and run its test there. These are deliberate test bugs; the
-# product is never changed. A mutant is killed when its test fails.
+# product is never changed. A mutant is killed when its test fails, a cycle
+# watchdog included. A build error or a wall-clock time-out is not a kill.
+#
+# MUTANTS may name the rows to run, for example MUTANTS="M12 M28".
+# A row's test is a make target of a unit testbench, or top: followed by
+# top-level tests as in dv/tests/tests.txt but in the order name build seed
+# [plusargs], several separated by semicolons.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 enabled="$root/dv/mutants/enabled_units.txt"
-work=$(mktemp -d)
+mkdir -p "$root/build"
+work=$(mktemp -d "$root/build/mutants.XXXXXX")
 trap 'rm -rf "$work"' EXIT
 jobs=${JOBS:-$(nproc)}
+parallel=$((jobs / 2))
+[ "$parallel" -lt 1 ] && parallel=1
+export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900}
+
+# each copy compiles the same C++ apart from the mutated module, so the
+# compiler cache of dv/run_tests.sh is shared by every copy
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
+
+copy_tree() {
+  mkdir -p "$1"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$1")
+}
+
+# a row's top-level tests as lines of a test list
+top_list() {
+  tr ';' '\n' <<<"${1#top:}" | while read -r name build seed plusargs; do
+    [ -n "$name" ] && echo "$name ${seed:-1} $build $plusargs"
+  done
+}
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
   local tree="$work/$id"
-  mkdir -p "$tree"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$tree")
+  copy_tree "$tree"
   if ! python3 "$root/dv/mutants/apply.py" "$tree/$file" "$line" "$old" "$new"; then
     echo "GONE $id: $file no longer holds the drawn text"
+    rm -rf "$tree"
     return
   fi
   local status
   case "$test" in
     top:*)
-      set -- ${test#top:}
-      echo "$1 ${3:-1} $2" > "$tree/list.txt"
+      if grep -qx "${test#top:}" "$work/baseline_failed" 2> /dev/null; then
+        echo "UNTESTED $id: its tests fail without the mutant"
+        rm -rf "$tree"
+        return
+      fi
+      top_list "$test" > "$tree/list.txt"
       (cd "$tree" && BUILD_DIR="$tree/build" JOBS=2 bash dv/run_tests.sh list.txt > "$tree/out.txt" 2>&1)
       status=$?
       grep -q "^build .* failed" "$tree/out.txt" && status=255
+      # a wall-clock time-out decides nothing, unless another test of the row failed
+      if grep -q "wall-clock time-out" "$tree/out.txt" && ! grep "^FAIL" "$tree/out.txt" | grep -vq "wall-clock time-out"; then
+        status=254
+      fi
       ;;
     *)
       (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" $test > "$tree/out.txt" 2>&1)
       status=$?
-      grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2>/dev/null && status=255
+      grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2> /dev/null && status=255
       ;;
   esac
   if [ $status -eq 255 ]; then
     echo "NOBUILD $id: does not build"
+  elif [ $status -eq 254 ]; then
+    echo "TIMEOUT $id: $test ran past $TEST_TIMEOUT s of wall-clock time"
   elif [ $status -ne 0 ]; then
     echo "KILLED $id by $test"
   else
@@ -43,14 +79,40 @@ run_one() {
   fi
   rm -rf "$tree"
 }
-export -f run_one
+export -f run_one copy_tree top_list
 export root work
 
-results=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line class old new test; do
-  grep -qx "$unit" "$enabled" && printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
+rows=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file line class old new test; do
+  if [ -n "${MUTANTS:-}" ]; then
+    grep -qw "$id" <<<"$MUTANTS" || continue
+  else
+    grep -qx "$unit" "$enabled" || continue
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done)
+
+# the top-level tests must pass on the unchanged tree first, which also fills the cache
+top_tests=$(cut -f7 <<<"$rows" | grep '^top:' | sort -u)
+baseline=""
+if [ -n "$top_tests" ]; then
+  copy_tree "$work/base"
+  while read -r test; do
+    top_list "$test"
+  done <<<"$top_tests" | sort -u > "$work/base/list.txt"
+  (cd "$work/base" && BUILD_DIR="$work/base/build" JOBS=$jobs bash dv/run_tests.sh list.txt > "$work/base/out.txt" 2>&1)
+  while read -r test; do
+    top_list "$test" | while read -r name seed build _; do
+      grep -q "^PASS $name $build seed $seed$" "$work/base/out.txt" || { echo "${test#top:}"; break; }
+    done
+  done <<<"$top_tests" > "$work/baseline_failed"
+  baseline=$(grep "^build\|^FAIL" "$work/base/out.txt" | sed 's/^/baseline: /')
+  rm -rf "$work/base"
+fi
+
+results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
+[ -n "$baseline" ] && echo "$baseline"
 echo "$results" | sort
 killed=$(grep -c '^KILLED' <<<"$results")
-others=$(grep -cE '^(SURVIVED|NOBUILD|GONE)' <<<"$results")
+others=$(grep -cE '^(SURVIVED|NOBUILD|GONE|TIMEOUT|UNTESTED)' <<<"$results")
 echo "$killed passed, $others failed"
 [ "$others" -eq 0 ]

@@ -95,7 +95,12 @@ module mpim_tb;
 
   always #(ClockPeriod / 2) clk_i = ~clk_i;
 
-  `MPIM_DUT dut (.*);
+  `MPIM_DUT #(
+      .NumPorts  (NumPorts),
+      .QueueDepth(QueueDepth)
+  ) dut (
+      .*
+  );
 
   mpim_tb_host host (.*);
 

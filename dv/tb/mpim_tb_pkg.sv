@@ -1,8 +1,14 @@
 package mpim_tb_pkg;
 
+  // MPIM_TB_SMALL selects the four-port, four-command size that formal also uses
+`ifdef MPIM_TB_SMALL
+  localparam int unsigned NumPorts = 4;
+  localparam int unsigned QueueDepth = 4;
+`else
   localparam int unsigned NumPorts = 32;
-  localparam int unsigned PortBits = $clog2(NumPorts);
   localparam int unsigned QueueDepth = 32;
+`endif
+  localparam int unsigned PortBits = $clog2(NumPorts);
   localparam int unsigned EngineReadTags = 15;
   localparam int unsigned VaultMaxReads = 32;
   localparam logic [39:0] ApertureBase = 40'hFF_FFFF_F000;
