@@ -100,7 +100,8 @@ run() {
 export -f run
 export build_dir test_timeout COVERAGE
 
-tests=$(grep -vE '^\s*(#|$)' "$list")
+# xargs -L would join a line that ends in a blank to the next one
+tests=$(grep -vE '^\s*(#|$)' "$list" | sed 's/[[:space:]]*$//')
 builds=$(awk '{print $3}' <<<"$tests" | sort -u)
 
 # every build at once, sharing the jobs

@@ -32,7 +32,7 @@ copy_tree() {
 # a row's top-level tests as lines of a test list
 top_list() {
   tr ';' '\n' <<<"${1#top:}" | while read -r name build seed plusargs; do
-    [ -n "$name" ] && echo "$name ${seed:-1} $build $plusargs"
+    [ -n "$name" ] && echo "$name ${seed:-1} $build${plusargs:+ $plusargs}"
   done
 }
 
@@ -105,7 +105,7 @@ if [ -n "$top_tests" ]; then
       grep -q "^PASS $name $build seed $seed$" "$work/base/out.txt" || { echo "${test#top:}"; break; }
     done
   done <<<"$top_tests" > "$work/baseline_failed"
-  baseline=$(grep "^build\|^FAIL" "$work/base/out.txt" | sed 's/^/baseline: /')
+  baseline=$(grep -v "passed, [0-9]* failed$" "$work/base/out.txt" | sed 's/^/baseline: /')
   rm -rf "$work/base"
 fi
 
