@@ -52,7 +52,7 @@ coverage:
 	COVERAGE=1 BUILD_DIR=$(COVERAGE_DIR) bash dv/run_tests.sh $(COVERAGE_LIST); status=$$?; \
 	  verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/coverage/*.dat && \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
-	    $(COVERAGE_DIR)/coverage/*.dat | grep -i "total coverage" && exit $$status
+	    $(COVERAGE_DIR)/coverage/*.dat | grep -E '^ +(line|branch) +:' && exit $$status
 
 include dv/unit/sequencer/sequencer.mk
 include dv/unit/opbuf/opbuf.mk
