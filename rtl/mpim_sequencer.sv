@@ -117,6 +117,7 @@ module mpim_sequencer
 
   // accept pipeline
   logic cancel_mode_q;
+  logic halt_clear;
   logic accept_valid;
   cmd_info_t accept_info;
   logic [SwTagW-1:0] accept_sw_tag;
@@ -377,7 +378,6 @@ module mpim_sequencer
   logic fault_take;
   logic fault_done_q;
   logic halted_q;
-  logic halt_clear;
 
   assign complete_index = idx_of(complete_ptr_q);
   assign complete_pending = (complete_ptr_q != tail_q);
