@@ -11,8 +11,42 @@ completion record and the final memory image match the model, no bound
 assertion fired, and the cycle watchdog did not expire. The operand buffer
 and the sequencer also have testbenches of their own.
 
-The status column says whether a test exists and passes in the suite. The
-current state of each is in the README's known-issues list.
+Tests are listed with their seeds and builds in ``dv/tests/tests.txt``. A
+test that fails because a feature is not built yet, or because a target is
+missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
+with its reason.
+
+Testbench checks
+----------------
+
+These checks run in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - model comparison
+     - Every host read beat, every write response, every completion record
+       and the final memory image against the model, applied in host-port
+       arrival order
+   * - vault model
+     - Engine bursts are one sector, host pieces stay inside one sector and
+       on their own port, an engine read tag is never reused while
+       outstanding, and no new engine read is issued while the port holds
+       ENGINE_READ_TAGS engine reads. After the register is lowered, the
+       old limit holds for 8 cycles and for reads already presented.
+   * - ``mpim_top_checker``
+     - Bound to the ports of ``mpim_top``: no VALID or READY output high in
+       reset, valid held with a stable payload until ready on host B and R
+       and vault AW, W and AR, every vault R burst matches an outstanding AR
+       of its ID with the right length, at most 32 reads outstanding per
+       port, no engine tag reused, and no B without an outstanding AW of its
+       ID
+   * - APB
+     - Every PSLVERR and every read value that the model predicts, including
+       ENGINE_READ_TAGS and its range check
 
 Main path
 ---------
@@ -23,122 +57,185 @@ Main path
 
    * - Test
      - What it checks
-     - Status
-   * - read error repeat
-     - 16 commands in a row that fault on a read error, then more commands
-     - ``read_error_repeat`` is a known issue (hang)
+     - Tests
    * - host pass-through
      - Random legal host reads and writes, illegal bursts with SLVERR, per-ID order
-     - ``host_disjoint`` and ``host_illegal`` pass, ``host_rw`` is a known issue
+     - ``host_rw``, ``host_disjoint``, ``host_illegal``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
-     - ``copy``, ``fill``, ``partial``, ``zero_length`` pass
+     - ``copy``, ``fill``, ``partial``, ``zero_length``
    * - integer ops
      - Every integer opcode and type, vector and scalar B, every CMPSEL condition
-     - ``int_ops``, ``cmpsel`` pass
+     - ``int_ops``, ``cmpsel``
    * - accept checks
      - Each INVALID rule, UNSUPPORTED, CONTEXT_DISABLED, REGION_FAULT with the first bad sector rule
-     - ``invalid``, ``region_fault``, ``ctx_disabled``, ``fp_ops`` (integer-and-move) pass
+     - ``invalid``, ``region_fault``, ``ctx_disabled``, ``fp_ops``
    * - cancel and halt clear
      - Commands after a fault are CANCELLED until HALT_CLEAR, then run
-     - ``cancel``, ``cancel_read_error``, ``vault_errors`` pass
-   * - queue full
-     - Descriptors beyond the queue are refused with SLVERR and counted
-     - ``queue_full`` passes
-   * - ring full
-     - Small ring, records wait for RING_CONSUMER, execution continues
-     - ``ring_full`` passes
-   * - aligned operands
-     - A, B and destination congruent modulo 8 KiB (DR11)
-     - ``aligned_8k`` passes
-   * - long stream
-     - More commands than queue entries, random lengths and opcodes
-     - ``stream`` and ``random_mix`` with ``+HOST_DISJOINT`` pass
-   * - copy stream with ring
-     - 16 KiB copies with the ring on a port that carries data (DR10)
-     - ``copy_ring`` passes
-   * - reset under traffic
-     - Reset with reads outstanding on every port, then a descriptor and a host read in the first cycle after reset
-     - ``reset_traffic`` with ``+HOST_DISJOINT`` passes, but fewer than 32 reads are outstanding per port at the reset
-   * - random initial state
-     - The suite's main tests run from random flop and memory contents
-     - every top-level and unit test runs from random flop state
+     - ``cancel``, ``cancel_read_error``, ``vault_errors``, ``read_error_repeat``
+   * - queue and ring full
+     - Refused descriptors with SLVERR, a small ring whose records wait for RING_CONSUMER
+     - ``queue_full``, ``ring_full``
+   * - long streams
+     - More commands than queue entries, random lengths and opcodes, operands congruent modulo 8 KiB
+     - ``stream``, ``random_mix``, ``aligned_8k``, ``copy_ring``
+   * - floating point
+     - FP opcodes on both types against C99 arithmetic, scalar B, partial sectors
+     - ``fp_ops``, ``random_fp_mix``
+   * - integer-and-move build
+     - Every FP opcode and type gives UNSUPPORTED, the younger commands behind
+       it are CANCELLED, integer and move commands behave as in the full build
+     - ``fp_unsupported``, ``random_fp_mix`` and the integer tests on ``intmove``
 
-Ordering, forwarding and faults
--------------------------------
+Corner cases
+------------
 
 .. list-table::
    :header-rows: 1
    :widths: 25 45 30
 
-   * - Test
-     - What it checks
-     - Status
-   * - overlap at offset
-     - Destination overlapping a source at a non-zero sector offset, both directions
-     - not built
-   * - error after forward
-     - Vault error on a sector already forwarded to a younger command
-     - not built
-   * - host write before fetch
-     - Host write to a source sector after the doorbell and before the fetch
-     - not built
-   * - starved oldest
-     - Full buffer starving the oldest command (DR5, R4)
-     - not built
-   * - dependent chains
-     - Lane op to lane op, lane op to COPY, COPY to lane op under random latency (DR1)
-     - not built
-   * - partial producer
-     - Partial producers followed by whole-sector readers (DR2)
-     - not built
-   * - stale column
-     - More commands than entries with a buffer-limited walker (DR3), and the R1 sequence
-     - not built
-   * - forward after completion
-     - The DR4 sequence
-     - not built
-   * - ring full with fault
-     - Ring full, fault and a held host access, then ring service (DR6)
-     - not built
-   * - accept fault then writer
-     - Each accept-time fault between a long command and a younger writer (DR7)
-     - not built
-   * - latency seeds
-     - Fault tests on several latency seeds give identical records and image (DR8)
-     - not built
-   * - held read latency
-     - No-hazard read behind a held one and behind other IDs (DR9)
-     - not built
-   * - halt clear reuse
-     - The R2 sequence: cancelled producer, full ring, clear, new reader
-     - not built
-   * - host write between
-     - The R3 sequence: host write between a producer and a linked reader
-     - not built
-   * - same-ID reads behind hold
-     - The R5 sequence with more same-ID reads than the skid buffer holds
-     - not built
-   * - cancelled read error
-     - A read error on a command already cancelled by an older fault raises no second fault
-     - not built
-   * - same-sector writes
-     - Three commands writing one sector, with sources ready in reverse order
-     - not built
+   * - Case
+     - What the test does
+     - Test
+   * - destination overlapping a source
+     - COPY and a lane operation with the destination k sectors above and
+       below source A, and overlapping B, for k from 1 to 63 and lengths of
+       1000 B to 16 KiB
+     - ``overlap_offset``
+   * - vault error on a forwarded sector
+     - A producer writes D and a younger command reads D. With the error on
+       one of the producer's own sources, the producer gets READ_ERROR and
+       the reader CANCELLED. With the error on a sector of D, the reader's
+       record is accepted as OK with the producer's data or as READ_ERROR
+       on that sector, and the model follows whichever outcome occurred
+     - ``error_after_forward``
+   * - host write before the fetch
+     - A host write to the source of a queued command after its doorbell,
+       with vault reads held for 400 cycles or ENGINE_READ_TAGS at 1 behind
+       a 16 KiB copy. The command must read the old data
+     - ``write_before_fetch``
+   * - starved oldest command
+     - A 16 KiB add whose source waits for a host write, or for held vault
+       reads, followed by 28 copies of 16 KiB with ENGINE_READ_TAGS at 32.
+       FETCH_SLOT_STALL must be non-zero, so the buffer did fill
+     - ``starved_oldest``
+   * - reset with 32 reads outstanding
+     - ENGINE_READ_TAGS at 32 and vault reads held until every port has 32
+       reads outstanding, which the test requires. Reset, then a descriptor
+       and a host read accepted in the first cycle after reset, and traffic
+       after it
+     - ``reset_traffic``
+   * - lowering the tag limit
+     - ENGINE_READ_TAGS lowered from 32 to 4 with more than 4 reads
+       outstanding on a port, then to 2. The vault model checks that no new
+       engine read exceeds the new limit
+     - ``lower_read_tags``
 
-Floating point
---------------
+Design review cases
+-------------------
 
-FP opcodes on both types against C99 arithmetic in the model, with
-subnormal, overflow and NaN vectors in ``dv/tests/cases``, partial last
-sectors and scalar B, and the integer-and-move build returning
-UNSUPPORTED. Status: not built.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Case
+     - What the test does
+     - Test
+   * - DR1
+     - Lane op to lane op, lane op to COPY and COPY to lane op chains under random latency
+     - ``dependent_chains``
+   * - DR2
+     - FILL of 128 B then a whole-sector COPY, a full then a partial write of one sector then a reader, a lane op ending inside a sector then readers
+     - ``partial_producer``
+   * - DR3, R1
+     - 120 random commands over 16 buffers with sources drawn from recent destinations, and the R1 sequence
+     - ``stale_column``
+   * - DR4
+     - X writes D, Z reads D, X completes, a host write to D completes, then Y reads D
+     - ``forward_after_complete``
+   * - DR6
+     - Ring of four records full, a read-error fault behind a finished command, a host read held on a younger destination, then host reads of the ring, which must complete before the ring is serviced
+     - ``ring_fault_hold``
+   * - DR7
+     - INVALID, UNSUPPORTED (or an executed FADD on the full build), REGION_FAULT and CONTEXT_DISABLED between a 16 KiB add and younger writers
+     - ``accept_fault_writer``
+   * - DR8
+     - The same arrivals, with a read-error fault and cancelled commands, on four latency ranges with a reset between them. Records and image must be identical across the ranges
+     - ``fault_latency_seeds``
+   * - DR9
+     - No-hazard host reads behind a held read and behind reads of other IDs
+     - ``target_host_latency``
+   * - DR10, DR12, AR1
+     - The lane and copy targets with the ring on a data port, unaligned and 8 KiB aligned operands. The lane test prints the most RREADY-low cycles of any port
+     - ``target_lanes``, ``target_copy``
+   * - DR13
+     - Host share with 64-B and 256-B host reads and writes
+     - ``target_host_share``
+   * - R3
+     - A host write between a producer and a reader of its result
+     - ``host_write_between``
+   * - AR4
+     - FILLs of 128 B to 4 KiB between 16 KiB copies on the same ports
+     - ``fill_under_copy``
+   * - order model
+     - A read error on a command already cancelled raises no second fault, and three commands writing one sector
+     - ``cancelled_read_error``, ``same_sector_writes``
+
+Random tests
+------------
+
+``random_overlap`` runs random commands of every opcode the build has over
+twelve 4 KiB buffers, with host reads and writes inside the same buffers,
+so that host accesses meet command ranges on every rule of the ordering
+table. Each seed draws its own latency, backpressure and host gaps, which
+gives a different host interleaving. ``random_fp_mix`` mixes FP commands
+with integer and move commands on both builds.
 
 Targets
 -------
 
-The four targets of ``interface.rst`` are measured by top-level tests that
-read the counters. Status: not built.
+Each target test prints one line ``TARGET <name> <figure> <limit>`` and
+fails when the figure misses the limit of ``interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Target
+     - Measurement
+     - Test
+   * - lanes active
+     - LANES_ACTIVE over the cycles from the first R beat of the first
+       command's sector 0 of A or B, whichever is later, to the last engine
+       W beat. That window contains the specified one, so the figure is
+       never above the specified one
+     - ``target_lanes``, with ``+ALIGNED`` for 8 KiB aligned operands
+   * - vault data-beat slots
+     - R and W beats over all ports divided by 32 times the cycles from the
+       first R beat to the last W beat, 48 copies of 16 KiB
+     - ``target_copy``
+   * - host read latency
+     - First host R beat minus host AR accept, minus first vault R beat minus
+       vault AR accept of the same piece, minus host R beats of other
+       bursts sent in between. Idle, under 24 queued 16 KiB adds, behind a
+       held read and behind eight reads of other IDs
+     - ``target_host_latency``
+   * - host share
+     - Host beats over all beats on each of eight ports that the host
+       targets, over 3,000 cycles of a continuous 16 KiB copy stream, with
+       64-B or 256-B host reads and writes. Each port must also carry at
+       least one engine beat in four cycles, or the test fails
+     - ``target_host_share``, with ``+HOST_256``
+
+Two measurements have no specified limit and assert correctness only.
+``passthrough`` prints ``MEASURE passthrough_64`` and
+``MEASURE passthrough_256``, the bytes per cycle of 1,024 host reads of
+that size spread over the ports with an idle engine and 100 to 250 cycles
+of latency. ``wgap`` runs 24 copies of 16 KiB with zero vault latency and
+no backpressure, and fails when a port drives WVALID low between two
+engine write bursts while the second is due, that is more than 16 cycles
+after every source read of its command and of every older command has
+returned. It prints ``MEASURE wgap_cycles``.
 
 Cover points
 ------------

@@ -12,6 +12,8 @@
 #define MAX_RING_SIZE 16
 #define ID_VALUE 0x4D50494Du
 #define BUILD_VERSION 1u
+#define ENGINE_READ_TAGS_RESET 15u
+#define ENGINE_READ_TAGS_MAX 32u
 
 enum status {
   STATUS_OK = 0x0,
@@ -36,6 +38,7 @@ enum register_offset {
   REG_STATUS = 0x008,
   REG_CONTROL = 0x00C,
   REG_CTX_ENABLE = 0x010,
+  REG_ENGINE_READ_TAGS = 0x014,
   REG_RING_BASE = 0x020,
   REG_RING_SIZE = 0x024,
   REG_RING_PRODUCER = 0x028,
@@ -43,7 +46,7 @@ enum register_offset {
   REG_IRQ_STATUS = 0x030,
   REG_IRQ_ENABLE = 0x034,
   REG_COUNTER_FIRST = 0x040,
-  REG_COUNTER_LAST = 0x0A4,
+  REG_COUNTER_LAST = 0x0AC,
   REG_REGION_FIRST = 0x400,
   REG_REGION_LAST = 0x7FC,
   REG_ADDR_MASK = 0xFFF
@@ -108,6 +111,7 @@ static struct {
   uint64_t aperture_base;
 
   uint32_t ctx_enable;
+  uint32_t engine_read_tags;
   uint32_t ring_base;
   uint32_t ring_size;
   uint32_t ring_consumer;
@@ -119,6 +123,9 @@ static struct {
 
   struct record_entry *records;
   size_t record_count;
+  int undo_valid;
+  uint64_t undo_dst;
+  uint32_t undo_length;
   size_t record_capacity;
   size_t acknowledged;
 } model;
@@ -129,6 +136,8 @@ static uint8_t a_known[MAX_LENGTH];
 static uint8_t b_known[MAX_LENGTH];
 static uint8_t result_bytes[MAX_LENGTH];
 static uint8_t result_known[MAX_LENGTH];
+static uint8_t undo_bytes[MAX_LENGTH];
+static uint8_t undo_known[MAX_LENGTH];
 
 static void *checked_realloc(void *pointer, size_t bytes) {
   void *grown = realloc(pointer, bytes);
@@ -221,6 +230,7 @@ static uint32_t build_value(void) {
 
 static void registers_reset(void) {
   model.ctx_enable = 0;
+  model.engine_read_tags = ENGINE_READ_TAGS_RESET;
   model.ring_base = 0;
   model.ring_size = 4;
   model.ring_consumer = 0;
@@ -240,6 +250,7 @@ static int apb_mapped(uint32_t addr) {
     case REG_STATUS:
     case REG_CONTROL:
     case REG_CTX_ENABLE:
+    case REG_ENGINE_READ_TAGS:
     case REG_RING_BASE:
     case REG_RING_SIZE:
     case REG_RING_PRODUCER:
@@ -424,6 +435,10 @@ static void execute(const struct descriptor *d, struct outcome *out) {
 
   for (uint32_t i = 0; i < d->length; i++)
     if (in_ring((d->dst + i) & ADDR_MASK)) result_known[i] = 0;
+  mpim_image_load(d->dst, d->length, undo_bytes, undo_known);
+  model.undo_valid = 1;
+  model.undo_dst = d->dst;
+  model.undo_length = d->length;
   mpim_image_store(d->dst, d->length, result_bytes, result_known);
 
   if (lowest_error_sector(&model.write_errors, d->dst, d->length, &sector_addr)) {
@@ -604,6 +619,7 @@ int mpim_model_descriptor(const svBitVecVal *desc, int accepted) {
   struct outcome out;
   if (!accepted) return -1;
   d = decode(desc);
+  model.undo_valid = 0;
   out = evaluate(&d);
   if (is_fault(out.status)) model.cancel_mode = 1;
   record_append(&d, &out);
@@ -615,6 +631,8 @@ int mpim_model_apb_write_expect(int addr, int data, int strb) {
   if (!apb_mapped(offset) || (strb & 0xF) != 0xF) return APB_SLVERR;
   if (READ_ONLY_WRITE_SLVERR && apb_read_only(offset)) return APB_SLVERR;
   if (offset == REG_RING_SIZE && (uint32_t)data > MAX_RING_SIZE) return APB_SLVERR;
+  if (offset == REG_ENGINE_READ_TAGS && ((uint32_t)data < 1 || (uint32_t)data > ENGINE_READ_TAGS_MAX))
+    return APB_SLVERR;
   return APB_VALUE;
 }
 
@@ -637,6 +655,7 @@ void mpim_model_apb_write(int addr, int data) {
       if (value & 1) model.cancel_mode = 0;
       break;
     case REG_CTX_ENABLE: model.ctx_enable = value & CTX_ENABLE_MASK; break;
+    case REG_ENGINE_READ_TAGS: model.engine_read_tags = value; break;
     case REG_RING_BASE: model.ring_base = value; break;
     case REG_RING_SIZE: model.ring_size = value & RING_SIZE_MASK; break;
     case REG_RING_CONSUMER: model.ring_consumer = value; break;
@@ -666,6 +685,7 @@ int mpim_model_apb_read_expect(int addr, int *data) {
     case REG_BUILD: value = build_value(); break;
     case REG_CONTROL: value = 0; break;
     case REG_CTX_ENABLE: value = model.ctx_enable; break;
+    case REG_ENGINE_READ_TAGS: value = model.engine_read_tags; break;
     case REG_RING_BASE: value = model.ring_base; break;
     case REG_RING_SIZE: value = model.ring_size; break;
     case REG_RING_CONSUMER: value = model.ring_consumer; break;
@@ -692,4 +712,29 @@ void mpim_model_records_acknowledged(int producer) {
 
 void mpim_model_inject_error(const svBitVecVal *sector_addr, int on_write) {
   sector_set_add(on_write ? &model.write_errors : &model.read_errors, sector_addr[0]);
+}
+
+// the other free outcome of the newest command: its read of a sector that a
+// queued command writes got the injected error, so it faulted and wrote nothing
+int mpim_model_take_read_error(int n, int operand, const svBitVecVal *sector_addr) {
+  struct record_entry *entry;
+  uint64_t addr = vec_addr(sector_addr) & ~(uint64_t)(SECTOR_BYTES - 1);
+  if (n < 0 || (size_t)n + 1 != model.record_count) return 0;
+  entry = &model.records[n];
+  if (((entry->words[1] >> 20) & 0xF) != STATUS_OK) return 0;
+  if (model.undo_valid) {
+    mpim_image_store(model.undo_dst, model.undo_length, undo_bytes, undo_known);
+    model.undo_valid = 0;
+  }
+  entry->words[1] = (entry->words[1] & 0x000FFFFFu) | ((uint32_t)STATUS_READ_ERROR << 20) |
+                    ((uint32_t)operand << 28);
+  entry->words[2] = (uint32_t)addr;
+  entry->words[3] = (uint32_t)(addr >> 32) & 0xFF;
+  entry->written_bytes = 0;
+  for (int i = 0; i < RECORD_BYTES; i++) {
+    uint8_t value = (uint8_t)(entry->words[i >> 2] >> ((i & 3) * 8));
+    mpim_image_write(entry->record_addr + i, value, !write_error_at(entry->record_addr));
+  }
+  model.cancel_mode = 1;
+  return 1;
 }

@@ -31,6 +31,7 @@ void mpim_model_record(int n, svBitVecVal *rec);
 void mpim_model_records_acknowledged(int producer);
 
 void mpim_model_inject_error(const svBitVecVal *sector_addr, int on_write);
+int mpim_model_take_read_error(int n, int operand, const svBitVecVal *sector_addr);
 
 #ifdef __cplusplus
 }

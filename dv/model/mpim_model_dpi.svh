@@ -68,5 +68,10 @@ import "DPI-C" function void mpim_model_inject_error(
   input bit [31:0] sector_addr,
   input int on_write
 );
+import "DPI-C" function int mpim_model_take_read_error(
+  input int n,
+  input int operand,
+  input bit [39:0] sector_addr
+);
 
 `endif

@@ -578,10 +578,17 @@ static void test_registers_and_host(void) {
   check(mpim_model_apb_read_expect(0x004, &value) == 1 && value == 0x20200001, "build intmove", 0);
   check(mpim_model_apb_read_expect(0x008, &value) == 0, "status timing", 0);
   check(mpim_model_apb_read_expect(0x00C, &value) == 1 && value == 0, "control reads zero", 0);
-  check(mpim_model_apb_read_expect(0x014, &value) == 2, "unmapped", 0);
-  check(mpim_model_apb_read_expect(0x0A8, &value) == 2, "past counters", 0);
+  check(mpim_model_apb_read_expect(0x018, &value) == 2, "unmapped", 0);
+  check(mpim_model_apb_read_expect(0x0B0, &value) == 2, "past counters", 0);
   check(mpim_model_apb_read_expect(0x800, &value) == 2, "past regions", 0);
-  check(mpim_model_apb_read_expect(0x0A4, &value) == 0, "last counter", 0);
+  check(mpim_model_apb_read_expect(0x0AC, &value) == 0, "last counter", 0);
+  check(mpim_model_apb_read_expect(0x014, &value) == 1 && value == 15, "read tags reset", 0);
+  check(mpim_model_apb_write_expect(0x014, 0, 0xF) == 2, "read tags zero", 0);
+  check(mpim_model_apb_write_expect(0x014, 33, 0xF) == 2, "read tags above 32", 0);
+  apb(0x014, 32);
+  check(mpim_model_apb_read_expect(0x014, &value) == 1 && value == 32, "read tags 32", 0);
+  apb(0x014, 1);
+  check(mpim_model_apb_read_expect(0x014, &value) == 1 && value == 1, "read tags 1", 0);
   check(mpim_model_apb_write_expect(0x024, 17, 0xF) == 2, "ring size too large", 0);
   check(mpim_model_apb_write_expect(0x024, 16, 0x3) == 2, "partial strobe", 0);
   mpim_model_apb_write(0x024, 17);
@@ -620,6 +627,33 @@ static void test_registers_and_host(void) {
         "host read zero", 0);
 }
 
+// a reader of a queued command's result that saw an injected error instead
+static void test_free_read_error(void) {
+  struct fields copy = {0x01, 1, 0, 0, 1, 512, 0x10000, 0, 0x11000, 0};
+  struct fields reader = {0x01, 1, 0, 0, 1, 512, 0x11000, 0, 0x12000, 0};
+  uint32_t seq, status, operand, flags;
+  uint64_t addr;
+  int known;
+  svBitVecVal sector[2];
+  init(1);
+  apb(0x010, 0x2);
+  set_regions();
+  preload_pattern(0x10000, 512, 1);
+  preload_pattern(0x12000, 512, 2);
+  check(submit(&copy, 1) == OK, "producer", 0);
+  check(submit(&reader, 2) == OK, "reader", 0);
+  to_words(0x11100, sector);
+  check(mpim_model_take_read_error(0, 0, sector) == 0, "only the newest", 0);
+  check(mpim_model_take_read_error(1, 0, sector) == 1, "newest taken", 0);
+  record_fields(1, &seq, &status, &operand, &addr, &flags);
+  check(status == READ_ERROR && operand == OPERAND_A && addr == 0x11100, "error record", 0);
+  for (uint64_t at = 0x12000; at < 0x12200; at += 37)
+    check(mem_value(at, 1, &known) == pattern(at, 2) && known, "reader destination restored",
+          (int)at);
+  check(mem_value(0x11104, 1, &known) == pattern(0x10104, 1), "producer kept", 0);
+  check(submit(&copy, 3) == CANCELLED, "cancel after the taken error", 0);
+}
+
 int main(void) {
   test_integer_and_fp();
   test_statuses();
@@ -627,6 +661,7 @@ int main(void) {
   test_data_paths();
   test_ring_and_reset();
   test_registers_and_host();
+  test_free_read_error();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }

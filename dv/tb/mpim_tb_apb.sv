@@ -27,12 +27,20 @@ module mpim_tb_apb
   logic [31:0] last_data;
   bit last_error;
 
+  // engine read-tag limit as last written, and the one before it
+  localparam int unsigned RegEngineReadTags = 'h014;
+  int unsigned engine_read_tags = EngineReadTags;
+  int unsigned engine_read_tags_previous = EngineReadTags;
+  longint unsigned engine_read_tags_cycle;
+
   // one access at a time, in request order
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       psel <= 1'b0;
       penable <= 1'b0;
       completed = issued;
+      engine_read_tags = EngineReadTags;
+      engine_read_tags_previous = EngineReadTags;
       requests.delete();
     end else if (psel && penable) begin
       if (pready) begin
@@ -91,6 +99,13 @@ module mpim_tb_apb
       arrival.apb_error = pslverr;
       if (pwrite) begin
         automatic int expected_error = apb_write_error(int'(paddr), pwdata, pstrb);
+        if (paddr == 12'(RegEngineReadTags) || (paddr >= 12'h0A8 && paddr < 12'h0B0))
+          expected_error = mpim_model_apb_write_expect(int'(paddr), pwdata, pstrb) == 2 ? 1 : 0;
+        if (paddr == 12'(RegEngineReadTags) && !pslverr) begin
+          engine_read_tags_previous = engine_read_tags;
+          engine_read_tags = pwdata;
+          engine_read_tags_cycle = cycle;
+        end
         arrival.kind = EventApbWrite;
         if (expected_error != 2 && int'(pslverr) != expected_error)
           tb_error($sformatf(

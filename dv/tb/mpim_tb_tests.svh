@@ -613,47 +613,6 @@ task automatic test_copy_ring();
   repeat (40) operation(OpCopy, TypeU32, 16384);
 endtask
 
-task automatic test_reset_traffic();
-  int unsigned full_ports = 0;
-  longint unsigned release_cycle;
-  vault_latency_min = 50;
-  vault_latency_max = 200;
-  setup();
-  preload_random(HostBase, 65536);
-  vault_hold_reads = 1'b1;
-  repeat (40) random_integer_operation(64, 1'b0);
-  for (int i = 0; i < 40; i++) void'(host.read(HostBase + 40'(4096 * (i % 16)), 64, 8'(i)));
-  repeat (6000) begin
-    @(posedge clk_i);
-    full_ports = 0;
-    foreach (vault_reads_outstanding[port])
-    if (vault_reads_outstanding[port] >= VaultMaxReads) full_ports++;
-    if (full_ports == NumPorts) break;
-  end
-  $display("%0d ports with %0d reads outstanding at reset", full_ports, VaultMaxReads);
-
-  consumer_enable = 1'b0;
-  repeat (2 * consumer_period) @(posedge clk_i);
-  reset_block();
-  vault_hold_reads = 1'b0;
-  release_cycle = cycle;
-  issue(make_descriptor(OpCopy, TypeU32, 256, 64'(alloc(256)), 0, 64'(alloc(256))), 1'b0);
-  void'(host.read(HostBase + 40'h40, 2, 8'h5));
-  @(posedge clk_i);
-  @(posedge clk_i);
-  if (verbose) $display("reset released at %0d, sampled at %0d", release_cycle, cycle);
-  if (!(s_axi_awvalid && s_axi_awready && s_axi_wvalid && s_axi_wready))
-    tb_error("descriptor not accepted in the first cycle after reset");
-  if (!(s_axi_arvalid && s_axi_arready))
-    tb_error("host read not accepted in the first cycle after reset");
-  wait_idle();
-
-  setup();
-  consumer_enable = 1'b1;
-  repeat (20) random_integer_operation(16);
-  repeat (100) random_host_access(HostBase, 65536, 4);
-endtask
-
 task automatic test_random_mix();
   int unsigned commands = 40 + $urandom % 40;
   vault_latency_min = 1 + $urandom % 60;
@@ -757,6 +716,11 @@ task automatic test_apb_regs();
     apb.read(offset, value);
 endtask
 
+`include "mpim_tb_tests_corner.svh"
+`include "mpim_tb_tests_review.svh"
+`include "mpim_tb_tests_targets.svh"
+`include "mpim_tb_tests_random.svh"
+
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
 bit test_done;
@@ -797,6 +761,31 @@ bit test_found;
 `MPIM_TB_TEST(random_mix)
 `MPIM_TB_TEST(fp_ops)
 `MPIM_TB_TEST(apb_regs)
+`MPIM_TB_TEST(overlap_offset)
+`MPIM_TB_TEST(error_after_forward)
+`MPIM_TB_TEST(write_before_fetch)
+`MPIM_TB_TEST(starved_oldest)
+`MPIM_TB_TEST(lower_read_tags)
+`MPIM_TB_TEST(dependent_chains)
+`MPIM_TB_TEST(partial_producer)
+`MPIM_TB_TEST(stale_column)
+`MPIM_TB_TEST(forward_after_complete)
+`MPIM_TB_TEST(ring_fault_hold)
+`MPIM_TB_TEST(accept_fault_writer)
+`MPIM_TB_TEST(fault_latency_seeds)
+`MPIM_TB_TEST(fill_under_copy)
+`MPIM_TB_TEST(host_write_between)
+`MPIM_TB_TEST(cancelled_read_error)
+`MPIM_TB_TEST(same_sector_writes)
+`MPIM_TB_TEST(target_lanes)
+`MPIM_TB_TEST(target_copy)
+`MPIM_TB_TEST(target_host_latency)
+`MPIM_TB_TEST(target_host_share)
+`MPIM_TB_TEST(passthrough)
+`MPIM_TB_TEST(wgap)
+`MPIM_TB_TEST(random_overlap)
+`MPIM_TB_TEST(random_fp_mix)
+`MPIM_TB_TEST(fp_unsupported)
 
 task automatic run_test();
   test_started = 1'b1;

@@ -97,6 +97,21 @@ module mpim_tb_vault
     end
   endfunction
 
+  // a new limit applies a few cycles after its apb write, and lowering it only stops new reads
+  localparam int unsigned TagLimitSettle = 8;
+
+  // an ar already presented when the limit drops cannot be taken back
+  bit ar_waiting;
+  longint unsigned ar_presented_cycle;
+
+  function automatic int unsigned engine_read_limit();
+    int unsigned limit = mpim_tb.apb.engine_read_tags;
+    if (ar_presented_cycle < mpim_tb.apb.engine_read_tags_cycle + TagLimitSettle &&
+        mpim_tb.apb.engine_read_tags_previous > limit)
+      limit = mpim_tb.apb.engine_read_tags_previous;
+    return limit;
+  endfunction
+
   function automatic void check_engine_tag(logic [5:0] id);
     int unsigned engine_reads = 0;
     foreach (reads[i]) begin
@@ -104,8 +119,9 @@ module mpim_tb_vault
         tb_error($sformatf("%s engine tag %0h reused while outstanding", name(), id));
       if (reads[i].id < 6'h20) engine_reads++;
     end
-    if (engine_reads >= EngineReadTags)
-      tb_error($sformatf("%s more than %0d engine reads outstanding", name(), EngineReadTags));
+    if (engine_reads >= engine_read_limit())
+      tb_error($sformatf(
+               "%s more than %0d engine reads outstanding", name(), engine_read_limit()));
   endfunction
 
   function automatic void capture_record(logic [39:0] addr, logic [255:0] data, logic [31:0] strb);
@@ -138,6 +154,7 @@ module mpim_tb_vault
       read_selected = -1;
       response_selected = -1;
       read_held_cycles = 0;
+      ar_waiting = 1'b0;
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -150,9 +167,12 @@ module mpim_tb_vault
       bid <= '0;
       bresp <= '0;
       vault_reads_outstanding[port_index_i] = 0;
+      vault_engine_reads_outstanding[port_index_i] = 0;
     end else begin
       automatic bit read_held = rvalid && !rready;
       automatic bit response_held = bvalid && !bready;
+      if (arvalid && !ar_waiting) ar_presented_cycle = cycle;
+      ar_waiting = arvalid && !arready;
       now++;
 
       // read beat out
@@ -219,6 +239,9 @@ module mpim_tb_vault
       end
 
       vault_reads_outstanding[port_index_i] = reads.size();
+      vault_engine_reads_outstanding[port_index_i] = 0;
+      foreach (reads[i])
+      if (reads[i].id < 6'h20) vault_engine_reads_outstanding[port_index_i]++;
 
       // one data beat per cycle, read or write
       // a read beat stalled for long gives its slot to writes, so the port cannot deadlock on

@@ -1,0 +1,430 @@
+// port monitors for the target tests
+bit measure_on;
+longint unsigned port_engine_beats[NumPorts];
+longint unsigned port_host_beats[NumPorts];
+longint unsigned port_rready_low[NumPorts];
+longint unsigned all_beats;
+longint unsigned first_read_beat;
+longint unsigned last_write_beat;
+bit read_beat_seen;
+logic [5:0] port_write_ids[NumPorts][$];
+
+// first beat of watched engine reads, by sector address
+bit watch_sector[logic [31:0]];
+longint unsigned sector_first_beat[logic [31:0]];
+logic [31:0] engine_read_sector[NumPorts][32];
+
+// host read latency, for watched addresses only
+bit watch_host_read[logic [39:0]];
+logic [39:0] host_read_order[int unsigned][$];
+longint unsigned host_ar_cycle[logic [39:0]];
+longint unsigned host_first_beat[logic [39:0]];
+longint unsigned piece_ar_cycle[logic [39:0]];
+longint unsigned piece_first_beat[logic [39:0]];
+longint unsigned host_beats_at_piece[logic [39:0]];
+logic [39:0] piece_order[NumPorts][64][$];
+longint unsigned host_r_beats;
+longint unsigned host_beats_seen_at_first[logic [39:0]];
+logic [511:0] pending_copies[$];
+
+always @(posedge clk_i) begin
+  if (rst_ni) begin
+    if (s_axi_arvalid && s_axi_arready) begin
+      host_read_order[s_axi_arid].push_back(s_axi_araddr);
+      if (watch_host_read.exists(s_axi_araddr)) host_ar_cycle[s_axi_araddr] = cycle;
+    end
+    if (s_axi_rvalid && s_axi_rready) begin
+      automatic logic [39:0] head = host_read_order.exists(s_axi_rid) &&
+          host_read_order[s_axi_rid].size() > 0 ? host_read_order[s_axi_rid][0] : '1;
+      if (watch_host_read.exists(head) && !host_first_beat.exists(head))
+        host_first_beat[head] = cycle;
+      if (s_axi_rlast && host_read_order.exists(s_axi_rid) && host_read_order[s_axi_rid].size() > 0)
+        void'(host_read_order[s_axi_rid].pop_front());
+      host_r_beats++;
+    end
+
+    for (int port = 0; port < NumPorts; port++) begin
+      if (m_axi_arvalid[port] && m_axi_arready[port]) begin
+        if (m_axi_arid[port] < 6'h20) begin
+          engine_read_sector[port][m_axi_arid[port]] = m_axi_araddr[port][39:8];
+        end else begin
+          piece_order[port][m_axi_arid[port]].push_back(m_axi_araddr[port]);
+          if (watch_host_read.exists(m_axi_araddr[port]))
+            piece_ar_cycle[m_axi_araddr[port]] = cycle;
+        end
+      end
+      if (m_axi_rvalid[port] && m_axi_rready[port]) begin
+        if (m_axi_rid[port] < 6'h20) begin
+          automatic logic [31:0] sector = engine_read_sector[port][m_axi_rid[port][4:0]];
+          if (watch_sector.exists(sector) && !sector_first_beat.exists(sector))
+            sector_first_beat[sector] = cycle;
+        end else if (piece_order[port][m_axi_rid[port]].size() > 0) begin
+          automatic logic [39:0] piece = piece_order[port][m_axi_rid[port]][0];
+          if (watch_host_read.exists(piece) && !piece_first_beat.exists(piece)) begin
+            piece_first_beat[piece] = cycle;
+            host_beats_at_piece[piece] = host_r_beats;
+          end
+          if (m_axi_rlast[port]) void'(piece_order[port][m_axi_rid[port]].pop_front());
+        end
+      end
+      if (m_axi_awvalid[port] && m_axi_awready[port])
+        port_write_ids[port].push_back(m_axi_awid[port]);
+    end
+
+    if (measure_on) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (m_axi_rvalid[port] && m_axi_rready[port]) begin
+          if (m_axi_rid[port] < 6'h20) port_engine_beats[port]++;
+          else port_host_beats[port]++;
+          all_beats++;
+          if (!read_beat_seen) first_read_beat = cycle;
+          read_beat_seen = 1'b1;
+        end
+        if (m_axi_rvalid[port] && !m_axi_rready[port]) port_rready_low[port]++;
+        if (m_axi_wvalid[port] && m_axi_wready[port]) begin
+          automatic bit host_beat = port_write_ids[port].size() > 0 && port_write_ids[port][0] >= 6'h20;
+          if (host_beat) port_host_beats[port]++;
+          else port_engine_beats[port]++;
+          all_beats++;
+          last_write_beat = cycle;
+        end
+      end
+    end
+
+    for (int port = 0; port < NumPorts; port++)
+    if (m_axi_wvalid[port] && m_axi_wready[port] && m_axi_wlast[port] &&
+        port_write_ids[port].size() > 0)
+      void'(port_write_ids[port].pop_front());
+  end
+end
+
+function automatic void clear_measurements();
+  foreach (port_engine_beats[port]) begin
+    port_engine_beats[port] = 0;
+    port_host_beats[port] = 0;
+    port_rready_low[port] = 0;
+  end
+  all_beats = 0;
+  read_beat_seen = 1'b0;
+  first_read_beat = 0;
+  last_write_beat = 0;
+endfunction
+
+function automatic void report_target(string name, real figure, real limit, bit at_least);
+  $display("TARGET %s %0.4f %0.4f", name, figure, limit);
+  if (at_least ? figure < limit : figure > limit)
+    tb_error($sformatf("target %s missed: %0.4f against %0.4f", name, figure, limit));
+endfunction
+
+// lanes active on 24 queued 16 KiB binary32 adds, with the ring on a data port
+task automatic test_target_lanes();
+  int unsigned align = $test$plusargs("ALIGNED") ? 8192 : 256;
+  logic [39:0] a_list[24];
+  logic [39:0] b_list[24];
+  logic [39:0] d_list[24];
+  logic [39:0] a0;
+  logic [39:0] b0;
+  longint unsigned lanes_active;
+  longint unsigned operand_wait;
+  longint unsigned start;
+  int unsigned most_rready_low = 0;
+  real figure;
+  logic [39:0] ring = alloc(256 * 4) + 40'(256 * 5);
+  consumer_period = 40;
+  setup(4, ring);
+  for (int i = 0; i < 24; i++) begin
+    a_list[i] = alloc(16384, align);
+    b_list[i] = alloc(16384, align);
+    d_list[i] = alloc(16384, align);
+    preload_floats(a_list[i], 16384, 1'b0);
+    preload_floats(b_list[i], 16384, 1'b0);
+  end
+  a0 = a_list[0];
+  b0 = b_list[0];
+  wait_host_idle();
+  apb.write(RegControl, 32'h2);
+  watch_sector[a0[39:8]] = 1'b1;
+  watch_sector[b0[39:8]] = 1'b1;
+  clear_measurements();
+  measure_on = 1'b1;
+  for (int i = 0; i < 24; i++)
+    issue(make_descriptor(OpFadd, TypeF32, 16384, 64'(a_list[i]), 64'(b_list[i]), 64'(d_list[i])),
+          1'b0);
+  wait_idle();
+  measure_on = 1'b0;
+  read_counter(RegLanesActive, lanes_active);
+  read_counter(RegLanesOperandWait, operand_wait);
+  if (!sector_first_beat.exists(a0[39:8]) || !sector_first_beat.exists(b0[39:8])) begin
+    tb_error("first operand sectors never read");
+    return;
+  end
+  start = sector_first_beat[a0[39:8]] > sector_first_beat[b0[39:8]] ?
+      sector_first_beat[a0[39:8]] : sector_first_beat[b0[39:8]];
+  foreach (port_rready_low[port])
+  if (port_rready_low[port] > most_rready_low) most_rready_low = port_rready_low[port];
+  $display("LANES_ACTIVE %0d, LANES_OPERAND_WAIT %0d, window %0d to %0d, most RREADY-low cycles %0d",
+           lanes_active, operand_wait, start, last_write_beat, most_rready_low);
+  if (lanes_active < 24 * 64) tb_error($sformatf("LANES_ACTIVE %0d below %0d sectors",
+                                                 lanes_active, 24 * 64));
+  figure = real'(lanes_active) / real'(last_write_beat - start + 1);
+  report_target(align == 8192 ? "lanes_active_aligned" : "lanes_active", figure, 0.90, 1'b1);
+endtask
+
+// vault data-beat slots on a 16 KiB copy stream, ring on a data port
+task automatic test_target_copy();
+  real figure;
+  logic [39:0] ring = alloc(256 * 8) + 40'(256 * 3);
+  consumer_period = 40;
+  setup(6, ring);
+  clear_measurements();
+  measure_on = 1'b1;
+  repeat (48) operation(OpCopy, TypeU32, 16384);
+  wait_idle();
+  measure_on = 1'b0;
+  figure = real'(all_beats) / (32.0 * real'(last_write_beat - first_read_beat + 1));
+  $display("%0d beats from cycle %0d to %0d", all_beats, first_read_beat, last_write_beat);
+  report_target("copy_beat_slots", figure, 0.85, 1'b1);
+endtask
+
+// added latency of host reads with no hazard
+logic [39:0] measured_reads[$];
+logic [39:0] next_measured = HostBase + 40'h20_0000;
+
+function automatic void measured_read(int unsigned bytes, logic [7:0] id);
+  logic [39:0] addr = next_measured;
+  next_measured += 40'd256;
+  watch_host_read[addr] = 1'b1;
+  measured_reads.push_back(addr);
+  void'(host.read(addr, bytes / 64, id));
+endfunction
+
+task automatic test_target_host_latency();
+  int most = -1000;
+  int unsigned phase_most[4];
+  host.stall_pct = 0;
+  setup();
+  preload_random(HostBase + 40'h20_0000, 256 * 2048);
+  wait_host_idle();
+
+  // idle
+  for (int i = 0; i < 32; i++) begin
+    measured_read(i % 2 ? 256 : 64, 8'(i % 4));
+    repeat (300) @(posedge clk_i);
+  end
+  wait_host_idle();
+
+  // under a full engine load
+  fork
+    repeat (24) operation(OpAdd, TypeI32, 16384);
+    for (int i = 0; i < 64; i++) begin
+      repeat (40 + $urandom % 40) @(posedge clk_i);
+      measured_read(i % 2 ? 256 : 64, 8'(4 + i % 4));
+    end
+  join
+  wait_idle();
+
+  // behind a held access, and behind reads of other ids
+  for (int i = 0; i < 8; i++) begin
+    logic [39:0] d = alloc(16384);
+    operation(OpCopy, TypeU32, 16384);
+    void'(host.read(d, 4, 8'h20));
+    issue(copy_descriptor(alloc(16384), d, 16384));
+    void'(host.read(d, 4, 8'h21));
+    repeat (20) @(posedge clk_i);
+    for (int id = 0; id < 8; id++) void'(host.read(HostBase + 40'(64 * ($urandom % 256)), 1, 8'(id)));
+    measured_read(i % 2 ? 256 : 64, 8'h30);
+    measured_read(64, 8'h31);
+    wait_idle();
+  end
+
+  foreach (measured_reads[i]) begin
+    logic [39:0] addr = measured_reads[i];
+    int added;
+    if (!host_first_beat.exists(addr) || !piece_first_beat.exists(addr) ||
+        !piece_ar_cycle.exists(addr) || !host_ar_cycle.exists(addr)) begin
+      tb_error($sformatf("host read %h not measured", addr));
+      continue;
+    end
+    added = int'(host_first_beat[addr] - host_ar_cycle[addr]) -
+        int'(piece_first_beat[addr] - piece_ar_cycle[addr]) -
+        int'(host_r_beats_between(addr));
+    if (added > most) most = added;
+    if (verbose) $display("host read %h added %0d", addr, added);
+  end
+  report_target("host_read_added_cycles", real'(most), 4.0, 1'b0);
+endtask
+
+// host beats of other bursts sent between this read's first vault beat and its own first beat
+function automatic longint unsigned host_r_beats_between(logic [39:0] addr);
+  if (!host_beats_at_piece.exists(addr) || !host_beats_seen_at_first.exists(addr)) return 0;
+  return host_beats_seen_at_first[addr] - host_beats_at_piece[addr];
+endfunction
+
+always @(posedge clk_i) begin
+  if (rst_ni && s_axi_rvalid && s_axi_rready && host_read_order.exists(s_axi_rid) &&
+      host_read_order[s_axi_rid].size() > 0) begin
+    automatic logic [39:0] head = host_read_order[s_axi_rid][0];
+    if (watch_host_read.exists(head) && !host_beats_seen_at_first.exists(head))
+      host_beats_seen_at_first[head] = host_r_beats;
+  end
+end
+
+// host share of each target port under a full engine load
+task automatic test_target_host_share();
+  int unsigned bytes = $test$plusargs("HOST_256") ? 256 : 64;
+  int unsigned target_ports[] = '{0, 4, 9, 13, 18, 22, 27, 31};
+  int unsigned window = 3000;
+  longint unsigned start;
+  logic [39:0] next_write = HostBase + 40'h100_0000;
+  bit window_done = 1'b0;
+  real least = 1.0;
+  vault_latency_min = 100;
+  vault_latency_max = 250;
+  host.stall_pct = 0;
+  host.gap_max = 0;
+  setup();
+  preload_random(HostBase, 65536);
+  fork
+    while (!window_done) operation(OpCopy, TypeU32, 16384);
+    begin
+      repeat (1500) @(posedge clk_i);
+      clear_measurements();
+      measure_on = 1'b1;
+      start = cycle;
+
+      // reads from a preloaded window, writes each to a place of its own
+      while (cycle < start + window) begin
+        while (host.read_queue.size() < 16 || host.write_queue.size() < 16) begin
+          int unsigned port = target_ports[$urandom%target_ports.size()];
+          logic [39:0] offset = 40'(port * 256 + (bytes == 64 ? 64 * ($urandom % 4) : 0));
+          if (host.read_queue.size() < 16) begin
+            void'(host.read(HostBase + 40'(8192 * ($urandom % 8)) + offset, bytes / 64,
+                            8'($urandom % 8)));
+          end else begin
+            host_write_beats(next_write + offset, bytes / 64, 8'(8 + $urandom % 8));
+            next_write += 40'd8192;
+          end
+        end
+        @(posedge clk_i);
+      end
+      measure_on  = 1'b0;
+      window_done = 1'b1;
+    end
+  join
+  foreach (target_ports[i]) begin
+    int unsigned port = target_ports[i];
+    real share = real'(port_host_beats[port]) /
+        real'(port_host_beats[port] + port_engine_beats[port] + 1);
+    $display("port %0d: %0d host beats, %0d engine beats", port, port_host_beats[port],
+             port_engine_beats[port]);
+    if (port_engine_beats[port] < window / 4)
+      tb_error($sformatf("port %0d engine beats %0d, no full engine load", port,
+                         port_engine_beats[port]));
+    if (share < least) least = share;
+  end
+  report_target($sformatf("host_share_%0d", bytes), least, 0.125, 1'b1);
+endtask
+
+// pass-through read bandwidth with an idle engine
+task automatic test_passthrough();
+  int unsigned sizes[] = '{64, 256};
+  vault_latency_min = 100;
+  vault_latency_max = 250;
+  host.stall_pct = 0;
+  host.gap_max = 0;
+  setup();
+  preload_random(HostBase, 65536);
+  wait_host_idle();
+  foreach (sizes[i]) begin
+    longint unsigned start = cycle;
+    longint unsigned bytes = 0;
+    for (int n = 0; n < 1024; n++) begin
+      logic [39:0] addr = HostBase + 40'(256 * ($urandom % 256)) +
+          40'(sizes[i] == 64 ? 64 * ($urandom % 4) : 0);
+      void'(host.read(addr, sizes[i] / 64, 8'($urandom % 16)));
+      bytes += sizes[i];
+    end
+    wait_host_idle();
+    $display("MEASURE passthrough_%0d %0.2f", sizes[i], real'(bytes) / real'(cycle - start));
+  end
+endtask
+
+// no lost w beat slot between consecutive sectors of a copy stream
+int unsigned wgap_cycles[NumPorts];
+bit wgap_on;
+longint unsigned command_release[int unsigned];
+int unsigned sector_command[logic [31:0]];
+int unsigned command_sources_left[int unsigned];
+int unsigned port_bursts_done[NumPorts];
+int unsigned port_burst_command[NumPorts][$];
+bit port_in_gap[NumPorts];
+localparam int unsigned WriteAllowance = 16;
+
+always @(posedge clk_i) begin
+  if (rst_ni && wgap_on) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (m_axi_rvalid[port] && m_axi_rready[port] && m_axi_rlast[port] && m_axi_rid[port] < 6'h20)
+      begin
+        automatic logic [31:0] sector = engine_read_sector[port][m_axi_rid[port][4:0]];
+        if (sector_command.exists(sector)) begin
+          automatic int unsigned command = sector_command[sector];
+          command_sources_left[command]--;
+          if (command_sources_left[command] == 0) command_release[command] = cycle;
+        end
+      end
+      if (m_axi_wvalid[port]) port_in_gap[port] = 1'b0;
+      else if (port_in_gap[port] && port_bursts_done[port] < port_burst_command[port].size()) begin
+        automatic int unsigned command = port_burst_command[port][port_bursts_done[port]];
+        automatic bit released = 1'b1;
+        automatic longint unsigned due = 0;
+        for (int older = 0; older <= int'(command); older++) begin
+          if (!command_release.exists(older)) released = 1'b0;
+          else if (command_release[older] > due) due = command_release[older];
+        end
+        if (released && cycle > due + WriteAllowance) wgap_cycles[port]++;
+      end
+      if (m_axi_wvalid[port] && m_axi_wready[port] && m_axi_wlast[port] &&
+          port_write_ids[port].size() > 0 && port_write_ids[port][0] == 6'h00) begin
+        port_bursts_done[port]++;
+        port_in_gap[port] = 1'b1;
+      end
+    end
+  end
+end
+
+task automatic test_wgap();
+  int unsigned commands = 24;
+  int unsigned total = 0;
+  logic [39:0] ring = alloc(256 * 4);
+  vault_latency_min = 0;
+  vault_latency_max = 0;
+  vault_stall_pct = 0;
+  host.stall_pct = 0;
+  consumer_period = 40;
+  setup(6, ring);
+  for (int command = 0; command < int'(commands); command++) begin
+    logic [39:0] src = alloc(16384, 8192);
+    logic [39:0] dst = alloc(16384, 8192);
+    preload_random(src, 16384);
+    command_sources_left[command] = 64;
+    for (int sector = 0; sector < 64; sector++) begin
+      logic [31:0] src_sector = src[39:8] + 32'(sector);
+      logic [31:0] dst_sector = dst[39:8] + 32'(sector);
+      sector_command[src_sector] = command;
+      port_burst_command[dst_sector[PortBits-1:0]].push_back(command);
+    end
+    pending_copies.push_back(copy_descriptor(src, dst, 16384));
+  end
+  wait_host_idle();
+  wgap_on = 1'b1;
+  foreach (pending_copies[i]) issue(pending_copies[i]);
+  wait_idle();
+  wgap_on = 1'b0;
+  foreach (wgap_cycles[port]) begin
+    total += wgap_cycles[port];
+    if (wgap_cycles[port] > 0)
+      tb_error($sformatf("vault %0d lost %0d w beat slots between sectors", port,
+                         wgap_cycles[port]));
+  end
+  $display("MEASURE wgap_cycles %0d", total);
+endtask
