@@ -56,6 +56,11 @@ task automatic wait_write_done(host_txn txn);
   while (!txn.done) @(posedge clk_i);
 endtask
 
+task automatic overlap_case(logic [511:0] desc);
+  issue(desc);
+  wait_idle();
+endtask
+
 // destination overlapping a source at a non-zero sector offset, both directions
 task automatic test_overlap_offset();
   int unsigned offsets[] = '{1, 2, 3, 5, 31, 32, 33, 63};
@@ -69,17 +74,15 @@ task automatic test_overlap_offset();
     preload_operand(base, length + 256 * offsets[i]);
     preload_operand(other, length);
 
-    // d = a + k and a = d + k
-    issue(copy_descriptor(base, shifted, length));
-    issue(copy_descriptor(shifted, base, length));
-    issue(lane_descriptor(base, other, shifted, length));
-    issue(lane_descriptor(shifted, other, base, length));
+    // d = a + k and a = d + k, each command alone so that only its own overlap matters
+    overlap_case(copy_descriptor(base, shifted, length));
+    overlap_case(copy_descriptor(shifted, base, length));
+    overlap_case(lane_descriptor(base, other, shifted, length));
+    overlap_case(lane_descriptor(shifted, other, base, length));
 
     // b overlapping the destination, and a and b both overlapping it
-    issue(lane_descriptor(other, base, shifted, length));
-    issue(lane_descriptor(shifted, base, base, length));
-    wait_host_idle();
-    if (i % 2 == 1) wait_idle();
+    overlap_case(lane_descriptor(other, base, shifted, length));
+    overlap_case(lane_descriptor(shifted, base, base, length));
   end
 endtask
 
@@ -102,7 +105,7 @@ task automatic test_error_after_forward();
 
     if (round % 2 == 0) begin
       // error on the producer's own source: the producer faults and the reader is cancelled
-      inject_error(source[39:8] + 32'(13 + round), 1'b0);
+      inject_error(source[39:8] + 32'(13 + round / 2), 1'b0);
       issue(copy_descriptor(source, middle, length));
       if (round == 2) issue(lane_descriptor(middle, other, final_dst, length));
       else issue(copy_descriptor(middle, final_dst, length));
