@@ -1,7 +1,9 @@
 // a command of any opcode over the pool, fp only where the build has it
 bit fp_issued;
 
-task automatic random_pool_command(logic [39:0] pool[], int unsigned pool_bytes, bit with_fp);
+// with fresh_dst, each destination is a new buffer, so no command reads another's result
+task automatic random_pool_command(logic [39:0] pool[], int unsigned pool_bytes, bit with_fp,
+                                   bit fresh_dst = 1'b0);
   logic [7:0] opcodes[] = '{OpCopy, OpFill, OpAdd, OpSub, OpMin, OpMax, OpXor, OpSra, OpCmpsel,
                             OpFadd, OpFsub, OpFmul, OpFma};
   logic [7:0] opcode = opcodes[$urandom%(with_fp ? opcodes.size() : opcodes.size() - 4)];
@@ -12,10 +14,12 @@ task automatic random_pool_command(logic [39:0] pool[], int unsigned pool_bytes,
   bit b_scalar = ((opcode >= OpAdd && opcode <= OpSra) || (opcode >= OpFadd && opcode <= OpFmul)) &&
       $urandom % 4 == 0;
   logic [63:0] scalar = fp ? pick_float(elem_type == TypeF64) : random64();
+  logic [39:0] dst = fresh_dst ? alloc(length) : pool[$urandom%pool.size()];
   if (fp) fp_issued = 1'b1;
+  if (fresh_dst) preload_random(dst, sector_bytes(length));
   issue(make_descriptor(opcode, elem_type, 40'(length), 64'(pool[$urandom%pool.size()]),
-                        64'(pool[$urandom%pool.size()]), 64'(pool[$urandom%pool.size()]), scalar,
-                        3'($urandom % 6), b_scalar, 4'($urandom)));
+                        64'(pool[$urandom%pool.size()]), 64'(dst), scalar, 3'($urandom % 6),
+                        b_scalar, 4'($urandom)));
 endtask
 
 // host reads and writes that overlap command ranges
@@ -41,19 +45,20 @@ task automatic test_random_overlap();
   end
 endtask
 
-// every opcode on the full build, fp among integer and move commands
+// every opcode, fp among integer and move commands, sources shared and destinations fresh
 task automatic test_random_fp_mix();
   logic [39:0] pool[] = new[16];
   int unsigned pool_bytes = 8192;
   vault_latency_min = 1 + $urandom % 100;
   vault_latency_max = vault_latency_min + $urandom % 150;
+  host_disjoint_mode = 1'b1;
   setup();
   foreach (pool[i]) begin
     pool[i] = alloc(pool_bytes);
     preload_floats(pool[i], pool_bytes, i % 2 == 1);
   end
   for (int i = 0; i < 100; i++) begin
-    random_pool_command(pool, pool_bytes, 1'b1);
+    random_pool_command(pool, pool_bytes, 1'b1, 1'b1);
     if (!FpEnable && fp_issued && $urandom % 6 == 0) begin
       clear_fault();
       fp_issued = 1'b0;
