@@ -202,6 +202,7 @@ task automatic test_fault_latency_seeds();
   logic [255:0] first_image[logic [34:0]];
   logic [255:0] start_image[logic [34:0]];
   bit start_touched[logic [34:0]];
+  logic [15:0] first_tag;
   setup();
   preload_random(a, 8192);
   preload_random(b, 8192);
@@ -211,6 +212,7 @@ task automatic test_fault_latency_seeds();
   wait_idle();
   start_image = image;
   start_touched = touched;
+  first_tag = next_tag;
 
   foreach (ranges[round]) begin
     vault_latency_min = ranges[round][0];
@@ -224,6 +226,9 @@ task automatic test_fault_latency_seeds();
       consumer_enable = 1'b1;
       setup();
     end
+
+    // the same software tags in every range, so records compare whole
+    next_tag = first_tag;
     issue(copy_descriptor(a, d, 8192));
     issue(add_descriptor(a, b, e, 8192));
     issue(make_descriptor(OpFill, TypeU32, 4096, 0, 0, 64'(d), 64'h1234_5678));
