@@ -287,6 +287,7 @@ module mpim_tb;
   endtask
 
   `include "mpim_tb_tests.svh"
+  `include "mpim_tb_fp_cases.svh"
 
   initial begin
     int unsigned value;
