@@ -211,7 +211,8 @@ task automatic test_reset_traffic();
   preload_random(HostBase, 65536);
   vault_hold_reads = 1'b1;
   repeat (40) random_integer_operation(64, 1'b0);
-  for (int i = 0; i < 40; i++) void'(host.read(HostBase + 40'(4096 * (i % 16)), 64, 8'(i)));
+  // host reads on every port, to fill what the engine's slots leave of each port's 32 tags
+  for (int i = 0; i < 2 * NumPorts; i++) void'(host.read(HostBase + 40'(256 * i), 64, 8'(i)));
   repeat (8000) begin
     @(posedge clk_i);
     full_ports = 0;
