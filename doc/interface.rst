@@ -109,6 +109,15 @@ ID are returned in the order in which the bursts were accepted. Responses
 of different IDs can come back in any order. The beats of one read burst
 are returned contiguously, without beats of other bursts between them.
 
+A pass-through read holds one 256-byte return slot per sector piece from
+its acceptance until its last host beat leaves, and the block has
+``HostReturnSlots`` of them (32 by default). Reads of ``S`` bytes within one
+sector therefore reach at most ``HostReturnSlots * S / (L + 4)`` bytes per
+cycle at a vault latency of ``L`` cycles, capped by the host port's 64 bytes
+per cycle. At the default this is 19.7 bytes per cycle for 64-byte reads
+and the full 64 for 256-byte reads at ``L = 100``, and 8.1 and 32.3 bytes
+per cycle at ``L = 250``.
+
 Command aperture
 ----------------
 
@@ -460,7 +469,13 @@ READY output is low. Transactions outstanding when reset is asserted, such
 as 32 reads on every vault port, are abandoned by both sides, and the AXI
 and APB peers are reset together with the block. After reset every queue,
 tag and slot is free, the registers hold their reset values, and the block
-accepts a transfer in the first cycle after ``rst_ni`` rises.
+accepts a transfer in the first cycle after ``rst_ni`` rises. At the default
+sizes a vault port holds at most 30 engine reads, because a bank grants
+younger commands 26 slots and the oldest command needs at most four on
+one port, and host reads hold at most ``HostReturnSlots`` pieces over all
+ports. Thirty-two reads on every port at once therefore need
+ENGINE_READ_TAGS at 32 and either ``HostReturnSlots`` of at least 64 or
+fewer ports.
 
 Registers
 ---------
