@@ -5,9 +5,7 @@ The architecture was reviewed before design work by reviewers who had no
 part in it and worked only from the requirements and the plan. A second
 review of the same plan added cases R1 to R6. Each finding below is a case
 that failed on the plan as it stood, with the fix now in the design or the
-reason it has none, and the test or run that covers it. "Not yet run"
-means that the covering test is planned but has not been written or has
-not passed.
+reason it has none, and the test or run that covers it.
 
 First review
 ------------
@@ -25,67 +23,67 @@ First review
      - FADD D = A + B, then FADD E = D + C. E reads the linked slot while it still holds A, because results are written in place. A COPY of D behind the FADD does the same.
      - high
      - A slot has a RESULT_READY state set by the last result beat. Linked readers and the writeback wait for it.
-     - not yet run (forwarding is not built)
+     - ``dependent_chains`` (lane op to lane op, lane op to COPY, COPY to lane op) passes by the waiting rule. The link part is not built.
    * - DR2
      - FILL of 128 B at D, then COPY of 256 B from D. A link to the FILL slot copies the pattern over bytes 128 to 255.
      - high
      - A partial last sector is never forwarded. The reader waits for the producer to be data-complete and reads memory.
-     - not yet run
+     - ``partial_producer`` passes.
    * - DR3
      - A producer retires, its queue entry is reused, and a stale mask bit links a reader to the new command.
      - high
      - A command's mask column is cleared when it becomes data-complete (amended by R1).
-     - not yet run
+     - ``stale_column`` and ``make test-sequencer`` (entry reuse) pass.
    * - DR4
      - X writes D, Z links to X, X completes, a host write W to D completes, then Y copies D and links to X's old slot.
      - high
      - A command is forwardable only until it is data-complete.
-     - not yet run
+     - ``forward_after_complete`` passes.
    * - DR5
      - Links of younger commands hold every slot of a bank that the oldest command needs, and the engine deadlocks.
      - high
      - Each bank keeps a reserve of six slots that only the oldest command still allocating may take (amended by R4).
-     - not yet run
+     - ``starved_oldest`` passes. The formal progress proof covers the sequencer only.
    * - DR6
      - Ring full, a fault pending behind a finished command and a host access held on a younger command: the hold, the fault, retirement and the ring-service reads wait on each other.
      - high
      - Data-completion is separate from posting records. Faults are taken when older commands are data-complete. Nothing that the hazard filter waits for depends on the ring.
-     - not yet run
+     - ``ring_fault_hold`` passes.
    * - DR7
      - A long ADD, an UNSUPPORTED FADD, then a COPY. The frontier skipped the FADD, so the COPY wrote although its record says CANCELLED.
      - high
      - Every command accepted after a faulting command is cancelled at once and never writes, and the frontier stops at any running command whose reads are not all good (amended by R2).
-     - Top-level tests ``cancel`` (INVALID) and ``fp_ops`` on the integer-and-move build (UNSUPPORTED) pass, checking the image. REGION_FAULT between a long command and a younger writer is not yet run.
+     - ``accept_fault_writer`` (each accept-time fault between a long command and a younger writer) passes, and the bounded proof ``release`` of ``make formal``.
    * - DR8
      - The same arrival order gave a CANCELLED record or a completed FILL depending on vault latency.
      - high
      - Every command accepted after a faulting command, up to the APB write that clears HALTED, is cancelled.
-     - not yet run
+     - ``fault_latency_seeds`` (identical records and image over latency seeds) passes.
    * - DR9
      - One held host access froze all later host traffic, and read data returned in arrival order across IDs.
      - high
      - Hold table that later accesses pass, and responses in order per AXI ID with cut-through for the oldest of an ID.
-     - not yet run (hold table is not built)
+     - @DR9@
    * - DR10
      - Records in the ring port's in-order write stream waited a whole write round trip each, and the lanes fell to about 40%.
      - high
      - Records have their own queue in each vault port, and a queue entry is freed when its record is issued.
-     - Top-level test ``copy_ring`` passes with the ring on a data port. The copy target is not yet measured.
+     - ``target_copy`` with the ring on a data port runs and misses the copy target (78.6%), a known issue.
    * - DR11
      - With A, B and the destination 8 KiB aligned, fill beats found their sub-bank busy and stalled RREADY.
      - medium
      - Fills first in each bank's arbiter and an R skid buffer per port.
-     - Top-level test ``aligned_8k`` passes. The lane target with aligned operands and the host latency under that load are not yet measured.
+     - Superseded by AR1. ``aligned_8k`` passes.
    * - DR12
      - Counting lane activity from the first vault beat leaves under 90% even for ideal hardware, and 32 engine tags overcommit each port's data bus at start-up.
      - medium
      - The window runs from the first operand beat into the lanes to the last result beat out, and the engine holds at most 15 read tags per port (amended by R6).
-     - Engine tag limit checked by the vault port checker and the testbench's vault model in every top-level test. The lane target is not yet measured.
+     - ``target_lanes`` runs and misses the lane target (79.8%), a known issue. The tag limit is checked by the vault model in every test.
    * - DR13
      - One grant in eight gives 64-B host writes only 3.4% of W beats against 8-beat engine bursts.
      - medium
      - A beat-based deficit counter per port and reserved host read tags (amended by R6).
-     - Deficit counter in the vault port RTL. The host-share target is not yet measured at the top level.
+     - ``target_host_share``: 16.8% with 256-B host accesses, 6.9% with 64-B (missed, a known issue).
 
 Second review
 -------------
@@ -103,32 +101,32 @@ Second review
      - C1 copies X to D, C2 links D0 from C1, C3 fills D0 and completes before C1, so C3's column is cleared and a later copy of D0 links to C1's stale result.
      - high
      - A reader links only to the youngest older writer of the sector as found at accept. If that writer is data-complete, the reader waits for nothing and reads memory.
-     - not yet run (forwarding is not built)
+     - ``stale_column`` passes. The link part is not built.
    * - R2
      - After a fault and HALT_CLEAR, a new command K could link to a cancelled command's slot, be released early from a host hold, and wait for ring room because the frontier sat on the faulted entry.
      - high
      - Faulted and cancelled commands never run, are never linked to, and release no host hold of a command accepted after the clear. The frontier skips commands that do not run, so only records wait for the ring.
-     - Frontier part fixed in the sequencer and checked by its testbench, and ``vault_errors`` (commands after HALT_CLEAR run) passes. The link and hold parts are not built yet.
+     - ``vault_errors`` and the sequencer testbench pass. The link part is not built.
    * - R3
      - C1 copies X to D, a host write H to D is held, C2 copies D to E and links to C1's result, so E misses H's data.
      - high
      - A link is refused when a host write to the sector was accepted between the producer and the reader. The reader then waits for H's response and reads memory.
-     - not yet run
+     - ``host_write_between`` passes by the waiting rule.
    * - R4
      - Younger commands' links fill a bank's reserve and the oldest command needs two more slots there than remain.
      - high
      - Links count against a cap of SlotsPerBank minus SlotReserve slots held for commands other than the oldest allocating one. Past the cap a reader waits for the producer instead of linking.
-     - not yet run
+     - Not run (forwarding is not built, so no link holds a slot).
    * - R5
      - Host reads of one ID behind a held read fill the vault port's R skid buffer, RREADY falls, and the engine data that the held read waits for is stuck behind it.
      - high
      - The host port reserves return-buffer space for every piece when it accepts a read, so a vault port's host data is always taken.
-     - Return space reserved at accept in the host port RTL. The test needs held reads and is not built yet.
+     - ``same_sector_writes`` and ``random_overlap`` (held reads) pass.
    * - R6
      - Twenty engine tags leave the host 9.4% of a port's beats at 256 cycles of latency, and a deficit counter that counts only W beats guarantees 6.7% on a copy stream.
      - medium
      - The engine holds at most 15 read tags per port, and the deficit counter counts engine read and write beats.
-     - 15 engine tags and a deficit counter over read and write beats in the RTL. The host-share target is not yet measured.
+     - ``target_host_share`` (see DR13).
 
 Buffer network, walker and tag-limit amendment
 ----------------------------------------------
@@ -151,22 +149,22 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - Each of the 48 buffer readers chose among 128 sub-banks and every sub-bank kept arbiters for 56 requesters. Synthesis ran out of 24 GB, so the block could not be built.
      - high
      - One port per kind per bank (fill, result write, lane A, lane B, writeback read) and at most one access per sub-bank per cycle. A reader chooses among 32 bank outputs.
-     - @CR1@
+     - ``make test-opbuf`` and ``make lint`` on the full build. One bank synthesized: 38,248 cells, +4.0 ps (``make synth-mpim_opbuf_bank``).
    * - CR2
      - The writeback walker handled one sector at a time, so a port wrote at best one sector every nine cycles, below the copy target.
      - high
      - A four-sector window per port with lookups ahead and reads back to back. A W burst starts once its eight reads are granted.
-     - @CR2@
+     - ``wgap`` loses one W beat slot on one port and ``target_copy`` misses its target, both known issues.
    * - CR3
      - The fetch and writeback walkers spent seek cycles on every queue entry, including entries without a sector on their port.
      - medium
      - Per-entry work masks and a priority pick of the oldest entry with work, registered one cycle ahead.
-     - @CR3@
+     - ``stream`` and ``copy`` pass. No test counts the cycles spent on entries without work.
    * - CR4
      - Every walker selected a whole command-table entry of about 209 bits, 66 copies in all, and the writeback kept 16 W beats per port.
      - medium
      - Fields decoded once per entry and only those a walker uses selected. The W buffer holds 12 beats.
-     - @CR4@
+     - Fields are selected per walker, but the fetch did not shrink (a known issue). The W buffer holds 12 beats.
    * - CR5
      - A fetch walker withdrew its allocation request without a handshake when its command was cancelled.
      - high
@@ -176,22 +174,22 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - With the engine held to 15 tags per port and 32 host return slots in all, no traffic could put 32 reads outstanding on every port, so the reset corner case was not tested.
      - medium
      - ENGINE_READ_TAGS (1 to 32, reset value 15). Host reads use the tags that the engine does not hold, at most 32 outstanding per port.
-     - @CR6@
+     - ``reset_traffic`` reaches 32 reads on every port at four ports. At full size it is unreachable and listed. ``lower_read_tags`` passes.
    * - CR7
      - Timing missed by 125 ps in the fetch, 152 ps in the host return path, 36 ps in the lookup network and 389 ps on the host AW handshake.
      - medium
      - Head-derived decisions registered in the fetch, return RAM write registered, lane lookups always ready, a register slice on host AW pieces.
-     - @CR7@
+     - Sequencer +144.5 ps, vault port +371.2 ps, buffer bank +4.0 ps and fetch walker +253.5 ps (``make synth-<unit>``). The host port and the whole fetch have no figure yet, so those fixes are not confirmed.
    * - CR8
      - A slot of a command cancelled or faulted in flight was never freed, and repeated read errors exhausted the buffer.
      - high
      - Flush by command from the sequencer once the fetch reports nothing pending and the lanes have passed the entry.
-     - @CR8@
+     - ``read_error_repeat``, ``cancel_read_error`` and ``vault_errors`` pass, and the four-port ``vault_errors`` no longer hangs.
    * - AR1
      - On a 16 KiB F32 add stream, fills won their sub-bank against lane reads, and a lane reader that lost a cycle could only catch up while the lanes stalled, which kept the lanes under about 89%.
      - high
      - Lane reads and result writes outrank fills, with a four-beat fill buffer per bank and RREADY lowered only when the engine skid buffer is full.
-     - @AR1@
+     - ``target_lanes`` misses the target (79.8%, 81.2% aligned), a known issue. ``make test-opbuf`` checks the congruent stream for refused accesses.
    * - AR2
      - A pipelined walker linked to a slot that the producer's last writeback beat freed in the same cycle.
      - high
@@ -206,7 +204,7 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - A 256 B FILL had no port left to write its pattern.
      - medium
      - The fill port takes FILL pattern beats when no read data waits.
-     - @AR4@
+     - ``fill`` and ``fill_under_copy`` pass.
 
 Interface amendment
 -------------------
@@ -234,7 +232,7 @@ cases found. F1 was found by the bounded proof of the sequencer.
      - A host read of D accepted in the same cycle as the descriptor that writes D is checked before the command is visible, passes, and returns old data.
      - high
      - The host port keeps the ranges of every descriptor from its handoff, so a command not yet visible is still an earlier command.
-     - @AM2@
+     - ``write_before_fetch``, ``same_sector_writes`` and ``random_overlap`` pass.
    * - AM3
      - A FILL of D and a COPY from D handed over in consecutive cycles. The COPY's wait row is computed before the FILL is visible and misses it.
      - high
@@ -254,7 +252,7 @@ cases found. F1 was found by the bounded proof of the sequencer.
      - ENGINE_READ_TAGS written with 0 stops every engine read, and a value above 32 reaches host IDs.
      - low
      - Writes of 0 or above 32 get PSLVERR and change nothing.
-     - @AM6@
+     - ``apb_regs`` passes.
    * - AM7
      - A CONTEXT_DISABLED command never gets a flush, so as first written it was never data-complete.
      - low
@@ -264,4 +262,4 @@ cases found. F1 was found by the bounded proof of the sequencer.
      - Descriptor 0 faults at accept, descriptor 1 is handed over, and HALT_CLEAR takes effect while descriptor 1 is still in the accept pipeline. Descriptor 1 ran instead of being cancelled.
      - high
      - A clear that takes effect while a descriptor is in the accept pipeline cancels it.
-     - @F1@
+     - ``make formal`` task ``fault`` passes at depth 18.

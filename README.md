@@ -35,29 +35,42 @@ What the current RTL does, as exercised by the tests listed below:
 - Host pass-through: INCR bursts of 64-byte beats split at sector
   boundaries onto the vault ports, responses in order per AXI ID, SLVERR
   for illegal bursts and aperture misuse.
+- Hazard filter: every host access is checked against every earlier
+  command's ranges and every earlier host access in flight. Reads that must
+  wait go to a four-entry hold table that later reads pass. A command that
+  meets an earlier host access waits for it through a per-entry host wait.
 - Commands: COPY, FILL and the integer operations ADD, SUB, MIN, MAX, AND,
   OR, XOR, SLL, SRL, SRA and CMPSEL on I32, U32, I64 and U64 with vector or
   scalar B, partial last sectors and zero length.
+- Floating point in the full build: FADD, FSUB, FMUL and FMA on F32 and
+  F64, round to nearest even with subnormals kept, canonical NaN and sticky
+  flags over the elements within the length, from one fused multiply-add
+  datapath per lane pair (32 in all).
+- Ordering between commands: a command whose sources meet an older
+  command's destination reads memory after that command is data-complete,
+  and writes are released behind a frontier that stops at faults, at open
+  or failed reads and at host waits.
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
   SLVERR refusal when the 32-entry queue is full.
+- Precise faults: READ_ERROR names the lowest failing sector, A before B.
+  Slots of a command cancelled or faulted in flight are flushed once its
+  reads are back and the lanes have passed it, so repeated faults never
+  exhaust the buffer.
 - Completion records in order through per-port record queues, ring
   producer and consumer indices, a full ring that delays only records.
-- Every operand sector requested at accept through per-port fetch walkers
-  under 15 engine read tags per port, a slot table with a reserve for the
-  oldest command, eight skewed lane slices at one sector per cycle, and
-  per-port writeback walkers behind a write-release frontier.
-- Floating point in the full build: FADD, FSUB, FMUL and FMA on F32 and
-  F64, round to nearest even with subnormals kept, canonical NaN and sticky
-  flags over the elements within the length, from one fused multiply-add
-  datapath per lane pair (32 in all), four per slice.
+- Pipelined per-port fetch walkers under an engine read-tag limit set in
+  ENGINE_READ_TAGS (1 to 32), an operand buffer of 32 banks with one port
+  per access kind and a reserve for the oldest command, eight skewed lane
+  slices at one sector per cycle, and per-port writeback walkers that look
+  four sectors ahead.
 - APB registers, interrupt causes and 64-bit activity counters.
 - Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
   has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-The hazard filter, forwarding between commands and the drain of commands
-cancelled by a read error are not built. See the known issues.
+Forwarding of a source from an older command's result in the buffer is not
+built. See the known issues.
 
 ## Use
 
@@ -65,17 +78,28 @@ cancelled by a read error are not built. See the known issues.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build: no latch, undriven or multiply driven net per module, and no combinational loop in the flattened block at four ports |
+| `make formal` | bounded proofs of the sequencer and one vault port with SymbiYosys at four ports and four queue entries |
 | `make test` | model self-check, unit testbenches of the sequencer, operand buffer and FMA datapath, and the top-level test list; ends with `N passed, N failed` |
 | `make test-top` | the top-level test list only (`dv/tests/tests.txt`) |
-| `make mutants` | the enabled rows of the mutant table `dv/mutants/mutants.tsv` |
+| `make test-quick` | the top-level tests on the four-port builds |
+| `make mutants` | the rows of the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) |
+| `make coverage` | line and branch coverage over a test list (outside CI) |
 | `make model` | the two Murphi models (outside CI) |
+| `make synth-<unit>` | synthesis and timing of one unit at the slow corner (outside CI) |
 
-CI runs `.ci/run`, which is `make lint elab mutants test`. It uses
-Verilator 5.052, slang, Yosys with `read_slang`, GCC and Python 3 as
-installed on the project's machine image, and fails if one is missing.
-`make model` needs the Debian package `rumur`. The SoftFloat cross-check
-of the reference model (`dv/model/mpim_model_softfloat.py`) needs
-`softfloatpy` from PyPI and is not part of CI.
+The top-level testbench builds at the shipped size (`full`, `intmove`) and
+at four ports and four commands (`full4`, `intmove4`), named in the third
+column of `dv/tests/tests.txt`. Test failures listed in
+`dv/tests/known_issues.txt` are reported but do not fail `make test`.
+
+CI runs `.ci/run`: lint, elab and formal beside the tests, then the
+mutants. It uses Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys with Bitwuzla, GCC and Python 3 from the project's machine
+image, installs ccache from Debian, and fails if a tool is missing.
+`make model` needs the Debian package `rumur`. The directed floating-point
+vectors in `dv/tests/cases` come from `gen_fp_cases.py`, which needs
+`softfloatpy` from PyPI; the generated files are committed, so CI does not
+run the generator.
 
 The register header for software is `include/mpim_regs.h`. The interface
 is specified in `doc/interface.rst`, the unit contracts in
@@ -88,84 +112,89 @@ and the tests in `doc/test_plan.rst`.
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
-| Top-level tests | 32 of 41 pass; the 9 failures are the known issues below | `make test-top` |
-| Sequencer testbench | about 1.1 million checks per seed, three builds | `make test-sequencer` |
-| Operand buffer testbench | about 1.1 million checks per seed, two sizes | `make test-opbuf` |
+| Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
+| Top-level tests | @TOP@ | `make test-top` |
+| Sequencer testbench | about 3.1 million checks per seed | `make test-sequencer` |
+| Operand buffer testbench | about 1.3 million checks per seed, two configurations | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
-| Mutants of the sequencer, operand buffer and FMA datapath | 11 of 11 killed | `make mutants` |
+| SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test-top` (`fp_cases`) |
+| Mutants | @MUT@ | `make mutants` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in about 9.9 million states | `make model` |
 
-The four performance targets of `doc/interface.rst` (lanes active, vault
-data-beat slots, host read latency, host share of a port) have not been
-measured yet.
+@TARGETS@
 
 Synthesis and timing at the slow corner, 1739 ps, were run unit by unit
-with `make synth-<unit>` on the RTL as it stood during this session,
-before its last sequencer and lanes changes, so they need a rerun. `make synth` itself has not run to the end.
+on the RTL that lands, where they finished. `make synth` has not run to the
+end, and the other units have no figure for this RTL.
 
-| Unit | Cells | Worst slack (ps) | Worst path |
-|---|---|---|---|
-| `mpim_vault_port` (one of 32) | 13,187 | +321 | host AW valid to ready |
-| `mpim_sequencer` | 121,071 | +14 | record ready into the record pipeline |
-| `mpim_regs` | 37,387 | +575 | APB address into the region table |
-| `mpim_fetch` | 668,206 | -125 | head pointer to the allocation request, no flop between |
-| `mpim_writeback` | 1,076,989 | +19 | head and tail pointers to the lookup request |
-| `mpim_host_port` | 160,835 | -152 | vault read data into the return buffer's write data |
-| `mpim_lanes_fma` (one of 32) | 44,220 | +335 | B operand into the first stage |
-| `mpim_lanes` | 1,986,252 | +60 | read-ahead queue pointer into the FMA first stage |
-| `mpim_opbuf_lookup_xbar` | 43,563 | -36 | writeback lookup request to ready, no flop between |
-| `mpim_opbuf_bank` (one of 32) | 13,291 | +586 | slot index into the map clear |
+| Unit | Cells | Worst slack (ps) | Worst path | Make target |
+|---|---|---|---|---|
+| `mpim_sequencer` | 146,070 | +144.5 | record ready into the release frontier | `make synth-mpim_sequencer` |
+| `mpim_vault_port` (one of 32) | 15,755 | +371.2 | | `make synth-mpim_vault_port` |
+| `mpim_opbuf_bank` (one of 32) | 38,248 | +4.0 | result-write request to lane read ready | `make synth-mpim_opbuf_bank` |
+| `mpim_fetch_walker` (one of 32) | 21,763 | +253 | input to the claim output | `bash syn/run.sh mpim_fetch_walker` |
+@WBSYN@
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a
 missed target or a weakness found by reasoning.
 
-- The hazard filter is not built, so overlapping host accesses, and host
-  accesses that meet command ranges, are not ordered. The tests
-  `host_rw`, `reset_traffic` seeds 1 and 2 and `random_mix` seeds 1 to 4
-  fail for that reason; the same tests with `+HOST_DISJOINT` pass.
-- Forwarding between commands, and the ordering of a command's reads
-  behind an older command's writes to the same sectors, are not built. A
-  command that reads what an older command in flight writes can read the
-  old data. Tests keep dependent commands apart until this lands.
-- Slots of a command that faults on a read error, and of commands
-  cancelled while their reads were in flight, are not drained. Each such
-  fault leaves slots allocated, and repeated faults exhaust the buffer and
-  hang the engine (`read_error_repeat` fails for that reason).
-- The reset test reaches 15 engine reads outstanding per port, but not 32
-  on every port at once: that needs 17 host pieces in flight on each of 32
-  ports, and the host port's return buffer holds 32 pieces in all.
-- The directed subnormal, overflow and NaN vectors from softfloatpy in
-  `dv/tests/cases` are not generated yet; FP is checked against C
-  `fma`/`fmaf` in the FMA testbench and against the reference model in
-  `fp_ops`.
-- The four performance targets are not measured.
-- Timing is missed on the first attempt in `mpim_fetch` (-125 ps),
-  `mpim_host_port` (-152 ps) and the operand buffer's lookup crossbar
-  (-36 ps), and at the block level by -389 ps on the AW handshake between
-  the host port and a vault port, which needs a register slice. The
-  operand buffer's access crossbar (48 readers, each choosing among 128
-  RAM words of 256 bits) did not fit in 24 GB during synthesis, so it has
-  no figure and `make synth` does not finish. The block is about 4.9
-  million cells without that crossbar, far more than the flow can place
-  and route whole.
-- The host port's read return buffer can lower a vault port's RREADY for
-  a cycle when two ports write one buffer bank, which also stalls engine
-  data on that port. It cannot deadlock, because return space is reserved
-  when the read is accepted.
-- Host writes leave the host port at one vault beat per cycle, half the
-  host port's rate.
-- A writeback walker writes at best one sector every nine cycles per port,
-  and a fetch walker drops an allocation request without a handshake when
-  its command is cancelled. Neither is checked against a target yet.
-- Only the mutants of the units with their own testbenches (sequencer,
-  operand buffer, FMA datapath) run in CI. The rows of the other units are
-  in the table but each needs a rebuild of the top-level testbench, which
-  is too slow for CI as it stands.
-- The top-level testbench build takes several minutes, so CI exceeds its
-  ten-minute aim.
+- Forwarding of a source from an older command's unwritten result is not
+  built. A command whose source range meets an older command's destination
+  range waits until that command is data-complete and reads memory, which
+  is correct but serializes dependent commands. The link rules, including
+  the same-cycle use check, are in `doc/microarchitecture.rst`.
+- The lane target is missed: 79.8% of the window on 24 queued 16 KiB F32
+  adds and 81.2% with 8 KiB aligned operands, against 90% (`target_lanes`).
+  The cause has not been analysed yet.
+- The copy target is missed: 78.6% of vault data-beat slots carry data
+  against 85% (`target_copy`).
+- The host-share target is missed for 64-B host accesses: 6.9% of the
+  weakest port's data beats against 12.5% (`target_host_share` seed 1).
+  With 256-B accesses the share is 16.8%. The 64-B figure is probably
+  limited by the host port's own pass-through rate rather than by the vault
+  port's arbitration, which the test does not separate.
+- @HOSTLAT@
+- The W-gap test loses one W beat slot between two due sectors on one port
+  of a zero-latency copy stream (`wgap`).
+- Thirty-two reads outstanding on every port at once, a corner case of the
+  requirements, cannot be reached at the default sizes: a port holds at
+  most 30 engine reads and host reads hold at most 32 return slots over
+  all ports. `reset_traffic` passes at four ports (32 on every port) and
+  fails at full size, where it is listed.
+- A host write that must wait stays in the write issue stage, because its
+  data follows on W, so later writes and descriptors wait behind it. The
+  specification lets later accesses that overlap nothing pass.
+- A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
+  few cycles after the host port accepts the descriptor, not at the host
+  port's acceptance.
+- `make synth` has not run to the end. The host port, writeback, fetch,
+  lanes and registers have no synthesis figure for this RTL, so the timing
+  fixes of the host return path (-152 ps before), the host AW slice (-389
+  ps before) and the fetch head path (-125 ps before) are not confirmed.
+  `make pnr` has not been run.
+- The fetch did not shrink: one walker is 21,763 cells, so 32 walkers are
+  about 700,000 cells before the shared logic, against 668,206 for the
+  whole earlier fetch. About half of a walker is the selection of command
+  fields, including the 64-bit FILL scalar. The lanes dispatcher still
+  selects whole command fields through a 32-way selection.
+- The writeback W buffers are flops, 12 beats per port (98,304 flops in
+  all), because the buffer is written and read in the same cycle.
+- `mpim_host_port.sv` is about 920 lines of logic and is not yet split.
+- Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
+  fetch-level property that every engine tag's beats reach their slot
+  exactly once is checked by simulation assertions only.
+- Coverage is not in CI. On the seven quick integer-and-move tests it was
+  95.4% of lines and 96.9% of branches, which excludes the floating-point
+  RTL (`make coverage`).
+- The full four-port build (`full4`) takes about eight minutes, because of
+  the 32 FMA datapaths, so the quick mutant runs use `intmove4`.
+- CI exceeds its ten-minute aim: the full-size testbench builds take about
+  ten minutes each and the target tests run tens of thousands of cycles.
+- The testbench does not check host reads of the completion ring, because
+  the model's count of acknowledged records is never updated.
 
 ## Layout
 
