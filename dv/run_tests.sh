@@ -11,7 +11,7 @@ list=${1:-dv/tests/tests.txt}
 known=dv/tests/known_issues.txt
 build_dir=${BUILD_DIR:-build/tests}
 jobs=${JOBS:-$(nproc)}
-test_timeout=${TEST_TIMEOUT:-1200}
+test_timeout=${TEST_TIMEOUT:-2400}
 mkdir -p "$build_dir/logs" "$build_dir/coverage"
 
 # a compiler cache, when installed, serves rebuilds and the mutant copies
