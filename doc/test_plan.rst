@@ -16,6 +16,16 @@ test that fails because a feature is not built yet, or because a target is
 missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
 with its reason.
 
+The testbench builds at the shipped size (``full``, ``intmove``) and at four
+ports and four commands (``full4``, ``intmove4``). At four ports the reset
+test reaches 32 reads outstanding on every port, which the default sizes
+cannot (see the reset section of ``interface.rst``), and the mutants of the
+units without a testbench of their own run against ``intmove4``. The test
+``fp_cases`` issues one command per directed binary32 or binary64 case of
+``dv/tests/cases`` (subnormal, overflow, underflow, NaN, signed zero and
+tie cases written by ``gen_fp_cases.py`` with softfloatpy) and compares the
+result element and the record's flags with softfloat's.
+
 Testbench checks
 ----------------
 
