@@ -113,7 +113,7 @@ and the tests in `doc/test_plan.rst`.
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
-| Top-level tests | @TOP@ | `make test-top` |
+| Top-level tests | 99 runs; 89 pass, and the 10 failures are the known issues below (six missed targets and the reset case at full size) | `make test-top` |
 | Sequencer testbench | about 3.1 million checks per seed | `make test-sequencer` |
 | Operand buffer testbench | about 1.3 million checks per seed, two configurations | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -122,7 +122,21 @@ and the tests in `doc/test_plan.rst`.
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in about 9.9 million states | `make model` |
 
-@TARGETS@
+The four performance targets of `doc/interface.rst` were measured by the
+top-level tests on the RTL that lands. Each missed target is in the known
+issues.
+
+| Target | Figure | Limit | Test (`make test-top`) |
+|---|---|---|---|
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 79.8% | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 81.2% | at least 90% | `target_lanes` seed 2 |
+| Vault data-beat slots carrying data, 16 KiB copy stream | 78.6% | at least 85% | `target_copy` |
+| Added latency of a host read with no hazard | 30 cycles | at most 4 | `target_host_latency` |
+| Host share of a port's data beats, 64-B accesses | 6.9% | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses | 16.8% | at least 12.5% | `target_host_share` seed 2 |
+| Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.3 B per cycle | none specified | `passthrough` |
+| Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.4 B per cycle | none specified | `passthrough` |
+| W beat slots lost between due sectors, zero-latency copy stream | 1 | 0 | `wgap` |
 
 Synthesis and timing at the slow corner, 1739 ps, were run unit by unit
 on the RTL that lands, where they finished. `make synth` has not run to the
@@ -156,7 +170,10 @@ missed target or a weakness found by reasoning.
   With 256-B accesses the share is 16.8%. The 64-B figure is probably
   limited by the host port's own pass-through rate rather than by the vault
   port's arbitration, which the test does not separate.
-- @HOSTLAT@
+- The host-latency target is missed: a host read with no hazard gained up to
+  30 cycles against 4 (`target_host_latency`, idle, under 24 queued adds,
+  behind a held read and behind other IDs). The test reports only the
+  largest figure, so the phase that sets it is not known yet.
 - The W-gap test loses one W beat slot between two due sectors on one port
   of a zero-latency copy stream (`wgap`).
 - Thirty-two reads outstanding on every port at once, a corner case of the
