@@ -63,7 +63,7 @@ First review
      - One held host access froze all later host traffic, and read data returned in arrival order across IDs.
      - high
      - Hold table that later accesses pass, and responses in order per AXI ID with cut-through for the oldest of an ID.
-     - @DR9@
+     - ``target_host_latency`` runs and misses the target (30 added cycles against 4), a known issue. ``same_sector_writes`` and ``random_overlap`` check that reads pass a held read.
    * - DR10
      - Records in the ring port's in-order write stream waited a whole write round trip each, and the lanes fell to about 40%.
      - high
@@ -199,7 +199,7 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - A return buffer in one RAM could not absorb 32 vault beats per cycle and added two cycles to a no-hazard read.
      - high
      - Amendment withdrawn. The return buffer stays, its size is a parameter, and the specification gives the pass-through bandwidth that it allows.
-     - @AR3@
+     - The specification gives the bound. ``passthrough`` measured 10.3 bytes per cycle for 64-B reads and 28.4 for 256-B reads at latency 100 to 250.
    * - AR4
      - A 256 B FILL had no port left to write its pattern.
      - medium
