@@ -110,9 +110,23 @@ if [ -n "$top_tests" ]; then
 fi
 
 results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
+# a survivor shown to be equivalent is waived with its reason, two at most
+waivers="$root/dv/mutants/waived.tsv"
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ $id == M[0-9]* ]] || continue
+    results=$(sed "s|^SURVIVED $id:.*|WAIVED $id: $reason|" <<<"$results")
+  done < "$waivers"
+fi
 [ -n "$baseline" ] && echo "$baseline"
 echo "$results" | sort
 killed=$(grep -c '^KILLED' <<<"$results")
+waived=$(grep -c '^WAIVED' <<<"$results")
 others=$(grep -cE '^(SURVIVED|NOBUILD|GONE|TIMEOUT|UNTESTED)' <<<"$results")
+if [ "$waived" -gt 2 ]; then
+  echo "FAIL more than two survivors waived"
+  others=$((others + waived - 2))
+fi
+echo "$waived waived"
 echo "$killed passed, $others failed"
 [ "$others" -eq 0 ]
