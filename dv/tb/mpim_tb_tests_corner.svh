@@ -210,7 +210,8 @@ task automatic test_reset_traffic();
   set_read_tags(32);
   preload_random(HostBase, 65536);
   vault_hold_reads = 1'b1;
-  repeat (40) random_integer_operation(64, 1'b0);
+  // two full-length sources per command, so every port has reads to hold
+  repeat (40) operation(OpAdd, TypeI32, 16384, 1'b0, 3'd0, 1'b0);
   // host reads on every port, to fill what the engine's slots leave of each port's 32 tags
   for (int i = 0; i < 2 * NumPorts; i++) void'(host.read(HostBase + 40'(256 * i), 64, 8'(i)));
   repeat (8000) begin
