@@ -164,7 +164,7 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - Every walker selected a whole command-table entry of about 209 bits, 66 copies in all, and the writeback kept 16 W beats per port.
      - medium
      - Fields decoded once per entry and only those a walker uses selected. The W buffer holds 12 beats.
-     - Fields are selected per walker, but the fetch did not shrink (a known issue). The W buffer holds 12 beats.
+     - Fields are selected per walker. The writeback fell from 1,076,989 to 918,435 cells (``make synth-mpim_writeback``), but the fetch did not shrink (a known issue). The W buffer holds 12 beats.
    * - CR5
      - A fetch walker withdrew its allocation request without a handshake when its command was cancelled.
      - high
@@ -179,7 +179,7 @@ by one reviewer with the requirements and the plan, who found AR1 to AR4.
      - Timing missed by 125 ps in the fetch, 152 ps in the host return path, 36 ps in the lookup network and 389 ps on the host AW handshake.
      - medium
      - Head-derived decisions registered in the fetch, return RAM write registered, lane lookups always ready, a register slice on host AW pieces.
-     - Sequencer +144.5 ps, vault port +371.2 ps, buffer bank +4.0 ps and fetch walker +253.5 ps (``make synth-<unit>``). The host port and the whole fetch have no figure yet, so those fixes are not confirmed.
+     - Sequencer +144.5 ps, writeback +158.3 ps, vault port +371.2 ps, buffer bank +4.0 ps and fetch walker +253.5 ps (``make synth-<unit>``). The host port and the whole fetch have no figure yet, so those fixes are not confirmed.
    * - CR8
      - A slot of a command cancelled or faulted in flight was never freed, and repeated read errors exhausted the buffer.
      - high

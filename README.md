@@ -148,7 +148,7 @@ end, and the other units have no figure for this RTL.
 | `mpim_vault_port` (one of 32) | 15,755 | +371.2 | | `make synth-mpim_vault_port` |
 | `mpim_opbuf_bank` (one of 32) | 38,248 | +4.0 | result-write request to lane read ready | `make synth-mpim_opbuf_bank` |
 | `mpim_fetch_walker` (one of 32) | 21,763 | +253 | input to the claim output | `bash syn/run.sh mpim_fetch_walker` |
-@WBSYN@
+| `mpim_writeback` | 918,435 | +158.3 | command table into a walker's open-write count | `make synth-mpim_writeback` |
 
 ## Known issues
 
@@ -187,8 +187,8 @@ missed target or a weakness found by reasoning.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- `make synth` has not run to the end. The host port, writeback, fetch,
-  lanes and registers have no synthesis figure for this RTL, so the timing
+- `make synth` has not run to the end. The host port, the whole fetch, the
+  lanes and the registers have no synthesis figure for this RTL, so the timing
   fixes of the host return path (-152 ps before), the host AW slice (-389
   ps before) and the fetch head path (-125 ps before) are not confirmed.
   `make pnr` has not been run.
