@@ -118,7 +118,7 @@ and the tests in `doc/test_plan.rst`.
 | Operand buffer testbench | about 1.3 million checks per seed, two configurations | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test-top` (`fp_cases`) |
-| Mutants | @MUT@ | `make mutants` |
+| Mutants | 30 rows of deliberate test bugs: 24 killed, M12 waived as equivalent (`dv/mutants/waived.tsv`), M14, M19, M20 and M21 survive and are known issues, and M38 (drawn last) had not finished its first run when this table was written | `make mutants` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in about 9.9 million states | `make model` |
 
@@ -210,6 +210,12 @@ missed target or a weakness found by reasoning.
   the 32 FMA datapaths, so the quick mutant runs use `intmove4`.
 - CI exceeds its ten-minute aim: the full-size testbench builds take about
   ten minutes each and the target tests run tens of thousands of cycles.
+- Four mutant rows survive their tests and are listed in
+  `dv/mutants/known_survivors.tsv`, which reports them without failing the
+  run: M14 (interrupt clear on a write to another register), M19 (host AW
+  grant, not exercised by `copy_ring`), M20 (first host read tag after
+  reset, one cycle only) and M21 (host-share ratio). Each needs a test that
+  kills it.
 - The testbench does not check host reads of the completion ring, because
   the model's count of acknowledged records is never updated.
 
