@@ -118,7 +118,7 @@ and the tests in `doc/test_plan.rst`.
 | Operand buffer testbench | about 1.3 million checks per seed, two configurations | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test-top` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 24 killed, M12 waived as equivalent (`dv/mutants/waived.tsv`), M14, M19, M20 and M21 survive and are known issues, and M38 (drawn last) had not finished its first run when this table was written | `make mutants` |
+| Mutants | 30 rows of deliberate test bugs: 25 killed, M12 waived as equivalent (`dv/mutants/waived.tsv`), M14, M19, M20 and M21 survive and are known issues | `make mutants` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in about 9.9 million states | `make model` |
 
