@@ -110,22 +110,18 @@ if [ -n "$top_tests" ]; then
 fi
 
 results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
-# a survivor shown to be equivalent is waived with its reason, two at most
-waivers="$root/dv/mutants/waived.tsv"
-if [ -f "$waivers" ]; then
+# a survivor named in a list gets that list's label and reason: waived when it is
+# shown equivalent (two at most), known when it still needs a test that kills it
+relabel() {
+  local list=$1 label=$2 id reason
+  [ -f "$list" ] || return 0
   while IFS=$'\t' read -r id reason; do
     [[ $id == M[0-9]* ]] || continue
-    results=$(sed "s|^SURVIVED $id:.*|WAIVED $id: $reason|" <<<"$results")
-  done < "$waivers"
-fi
-# a survivor that still needs a test is reported as a known issue, like a failing test
-known="$root/dv/mutants/known_survivors.tsv"
-if [ -f "$known" ]; then
-  while IFS=$'\t' read -r id reason; do
-    [[ $id == M[0-9]* ]] || continue
-    results=$(sed "s|^SURVIVED $id:\(.*\)|KNOWN $id:\1 [known issue: $reason]|" <<<"$results")
-  done < "$known"
-fi
+    results=$(sed "s|^SURVIVED $id:\(.*\)|$label $id:\1 [$reason]|" <<<"$results")
+  done < "$list"
+}
+relabel "$root/dv/mutants/waived.tsv" WAIVED
+relabel "$root/dv/mutants/known_survivors.tsv" KNOWN
 [ -n "$baseline" ] && echo "$baseline"
 echo "$results" | sort
 killed=$(grep -c '^KILLED' <<<"$results")
