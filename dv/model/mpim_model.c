@@ -78,7 +78,21 @@ struct record_entry {
   uint64_t record_addr;
   uint64_t dst;
   uint32_t written_bytes;
+  int acknowledged;
+  uint8_t prior[RECORD_BYTES];
+  uint8_t prior_known[RECORD_BYTES];
 };
+
+// an interrupt cause that may not be visible yet stays unknown until the
+// testbench reports the engine idle
+struct irq_bit {
+  int known;
+  int value;
+  int pending;
+  int will_set;
+};
+
+enum irq_cause { IRQ_COMPLETION, IRQ_FAULT, IRQ_WRITE_ERROR, IRQ_REFUSED, IRQ_COUNT };
 
 struct descriptor {
   uint32_t opcode;
@@ -127,7 +141,11 @@ static struct {
   uint64_t undo_dst;
   uint32_t undo_length;
   size_t record_capacity;
-  size_t acknowledged;
+  size_t first_unacknowledged;
+  size_t *early_acks;
+  size_t early_ack_count;
+  size_t early_ack_capacity;
+  struct irq_bit irq[IRQ_COUNT];
 } model;
 
 static uint8_t a_bytes[MAX_LENGTH];
@@ -207,14 +225,86 @@ static uint64_t ring_slot_addr(size_t n) {
   return (ring_start() + slot * RECORD_BYTES) & ADDR_MASK;
 }
 
-// a ring slot is stable once the newest record issued to it has been
-// acknowledged. Before that a host read may see the old or the new record.
-static int ring_slot_stable(uint64_t addr) {
-  size_t slots = (size_t)1 << model.ring_size;
-  size_t slot = (size_t)((addr - ring_start()) / RECORD_BYTES);
-  if (slot >= model.record_count) return 1;
-  size_t newest = slot + ((model.record_count - 1 - slot) / slots) * slots;
-  return newest < model.acknowledged;
+// the oldest record of a ring slot that is not acknowledged yet. A host read
+// of that slot returns the slot's contents before it or the record itself.
+static struct record_entry *ring_slot_pending(uint64_t addr) {
+  uint64_t slot_addr = addr & ~(uint64_t)(RECORD_BYTES - 1);
+  for (size_t n = model.first_unacknowledged; n < model.record_count; n++) {
+    struct record_entry *entry = &model.records[n];
+    if (!entry->acknowledged && entry->record_addr == slot_addr) return entry;
+  }
+  return NULL;
+}
+
+// a record can be acknowledged before the host takes the b of its descriptor,
+// so an acknowledgment ahead of the model waits for the record
+static void record_acknowledge(size_t n) {
+  if (n >= model.record_count) {
+    if (model.early_ack_count == model.early_ack_capacity) {
+      model.early_ack_capacity = model.early_ack_capacity ? model.early_ack_capacity * 2 : 16;
+      model.early_acks = (size_t *)checked_realloc(
+          model.early_acks, model.early_ack_capacity * sizeof(*model.early_acks));
+    }
+    model.early_acks[model.early_ack_count++] = n;
+    return;
+  }
+  model.records[n].acknowledged = 1;
+  while (model.first_unacknowledged < model.record_count &&
+         model.records[model.first_unacknowledged].acknowledged)
+    model.first_unacknowledged++;
+}
+
+// interrupt status
+
+static void irq_reset(void) {
+  for (int bit = 0; bit < IRQ_COUNT; bit++) {
+    model.irq[bit].known = 1;
+    model.irq[bit].value = 0;
+    model.irq[bit].pending = 0;
+    model.irq[bit].will_set = 0;
+  }
+}
+
+static void irq_cause(int bit) {
+  struct irq_bit *irq = &model.irq[bit];
+  if (irq->known && irq->value) return;
+  irq->known = 0;
+  irq->pending = 1;
+  irq->will_set = 1;
+}
+
+// a cause the specification leaves open, such as an error on a record write
+static void irq_maybe(int bit) {
+  struct irq_bit *irq = &model.irq[bit];
+  if (irq->known && irq->value) return;
+  irq->known = 0;
+  irq->pending = 1;
+}
+
+// a clear that may have come before or after a pending cause leaves the bit
+// unknown until the next clear or cause
+static void irq_clear(int bit) {
+  struct irq_bit *irq = &model.irq[bit];
+  if (irq->pending) {
+    irq->known = 0;
+    irq->will_set = 0;
+  } else {
+    irq->known = 1;
+    irq->value = 0;
+  }
+}
+
+static void irq_settle(void) {
+  for (int bit = 0; bit < IRQ_COUNT; bit++) {
+    struct irq_bit *irq = &model.irq[bit];
+    if (!irq->pending) continue;
+    if (irq->will_set) {
+      irq->known = 1;
+      irq->value = 1;
+    }
+    irq->pending = 0;
+    irq->will_set = 0;
+  }
 }
 
 static int in_aperture(uint64_t addr) {
@@ -518,9 +608,21 @@ static void record_append(const struct descriptor *d, const struct outcome *out)
 
   for (int i = 0; i < RECORD_BYTES; i++) {
     uint8_t value = (uint8_t)(entry->words[i >> 2] >> ((i & 3) * 8));
+    entry->prior[i] = mpim_image_read(entry->record_addr + i, &entry->prior_known[i]);
     mpim_image_write(entry->record_addr + i, value, !write_error_at(entry->record_addr));
   }
   model.record_count++;
+  for (size_t i = 0; i < model.early_ack_count; i++) {
+    if (model.early_acks[i] != model.record_count - 1) continue;
+    model.early_acks[i] = model.early_acks[--model.early_ack_count];
+    record_acknowledge(model.record_count - 1);
+    break;
+  }
+
+  irq_cause(IRQ_COMPLETION);
+  if (is_fault(out->status)) irq_cause(IRQ_FAULT);
+  if (out->status == STATUS_WRITE_ERROR) irq_cause(IRQ_WRITE_ERROR);
+  if (write_error_at(entry->record_addr)) irq_maybe(IRQ_WRITE_ERROR);
 }
 
 // dpi entry points
@@ -534,26 +636,31 @@ void mpim_model_init(int num_ports, int queue_depth, int fp_enable,
   model.records = NULL;
   model.record_capacity = 0;
   model.record_count = 0;
-  model.acknowledged = 0;
+  model.first_unacknowledged = 0;
+  model.early_ack_count = 0;
   model.num_ports = num_ports;
   model.queue_depth = queue_depth;
   model.fp_enable = fp_enable;
   model.aperture_base = vec_addr(aperture_base);
   registers_reset();
+  irq_reset();
 }
 
 // commands whose records were not acknowledged before the reset may have
 // written any part of their destination and ring slot, so those bytes
 // become unpredictable.
 void mpim_model_reset(void) {
-  for (size_t n = model.acknowledged; n < model.record_count; n++) {
+  for (size_t n = model.first_unacknowledged; n < model.record_count; n++) {
     const struct record_entry *entry = &model.records[n];
+    if (entry->acknowledged) continue;
     mpim_image_forget(entry->dst, entry->written_bytes);
     mpim_image_forget(entry->record_addr, RECORD_BYTES);
   }
   model.record_count = 0;
-  model.acknowledged = 0;
+  model.first_unacknowledged = 0;
+  model.early_ack_count = 0;
   registers_reset();
+  irq_reset();
 }
 
 void mpim_model_mem_preload(const svBitVecVal *addr, const svBitVecVal *data) {
@@ -581,8 +688,16 @@ void mpim_model_host_write(const svBitVecVal *addr, const svBitVecVal *data,
                            const svBitVecVal *strb) {
   uint64_t base = vec_addr(addr) & ~63ULL;
   if (in_aperture(base)) return;
+  struct record_entry *pending = NULL;
   for (int i = 0; i < 64; i++) {
+    if (i % RECORD_BYTES == 0) pending = ring_slot_pending(base + i);
     if (!vec_bit(strb, i)) continue;
+    if (pending != NULL) {
+      // a host write and a record write to one slot meet in no specified order
+      pending->prior_known[(base + i) & (RECORD_BYTES - 1)] = 0;
+      mpim_image_write(base + i, (uint8_t)vec_byte(data, i), 0);
+      continue;
+    }
     mpim_image_write(base + i, (uint8_t)vec_byte(data, i), !write_error_at(base + i));
   }
 }
@@ -593,20 +708,51 @@ int mpim_model_host_read_expect(const svBitVecVal *addr, svBitVecVal *data, svBi
   memset(data, 0, 64);
   known[0] = 0;
   known[1] = 0;
+  struct record_entry *pending = NULL;
   if (in_aperture(base)) return 2;
   for (int i = 0; i < 64; i++) {
     uint64_t at = base + i;
     uint8_t byte_known;
     uint8_t value = mpim_image_read(at, &byte_known);
+    if (i % RECORD_BYTES == 0) pending = ring_slot_pending(at);
+    if (pending != NULL) {
+      value = pending->prior[at & (RECORD_BYTES - 1)];
+      byte_known = pending->prior_known[at & (RECORD_BYTES - 1)];
+    }
     if (read_error_at(at)) {
       error = 1;
       byte_known = 0;
     }
-    if (in_ring(at) && !ring_slot_stable(at)) byte_known = 0;
     data[i >> 2] |= (svBitVecVal)value << ((i & 3) * 8);
     known[i >> 5] |= (svBitVecVal)byte_known << (i & 31);
   }
   return error ? 2 : 0;
+}
+
+// the other outcome of a ring slot read while its record is being written.
+// Returns 1 when some byte of the beat has one, with the whole beat in data.
+int mpim_model_host_read_alternative(const svBitVecVal *addr, svBitVecVal *data,
+                                     svBitVecVal *known) {
+  uint64_t base = vec_addr(addr) & ~63ULL;
+  int found = 0;
+  struct record_entry *pending = NULL;
+  mpim_model_host_read_expect(addr, data, known);
+  if (in_aperture(base)) return 0;
+  for (int i = 0; i < 64; i++) {
+    uint64_t at = base + i;
+    uint8_t value;
+    uint8_t byte_known;
+    if (i % RECORD_BYTES == 0) pending = ring_slot_pending(at);
+    if (pending == NULL) continue;
+    found = 1;
+    value = (uint8_t)(pending->words[(at & (RECORD_BYTES - 1)) >> 2] >> ((at & 3) * 8));
+    byte_known = !write_error_at(at) && !read_error_at(at);
+    data[i >> 2] &= ~((svBitVecVal)0xFF << ((i & 3) * 8));
+    data[i >> 2] |= (svBitVecVal)value << ((i & 3) * 8);
+    known[i >> 5] &= ~((svBitVecVal)1 << (i & 31));
+    known[i >> 5] |= (svBitVecVal)byte_known << (i & 31);
+  }
+  return found;
 }
 
 void mpim_model_host_read(const svBitVecVal *addr, svBitVecVal *data) {
@@ -617,7 +763,10 @@ void mpim_model_host_read(const svBitVecVal *addr, svBitVecVal *data) {
 int mpim_model_descriptor(const svBitVecVal *desc, int accepted) {
   struct descriptor d;
   struct outcome out;
-  if (!accepted) return -1;
+  if (!accepted) {
+    irq_cause(IRQ_REFUSED);
+    return -1;
+  }
   d = decode(desc);
   model.undo_valid = 0;
   out = evaluate(&d);
@@ -659,6 +808,10 @@ void mpim_model_apb_write(int addr, int data) {
     case REG_RING_BASE: model.ring_base = value; break;
     case REG_RING_SIZE: model.ring_size = value & RING_SIZE_MASK; break;
     case REG_RING_CONSUMER: model.ring_consumer = value; break;
+    case REG_IRQ_STATUS:
+      for (int bit = 0; bit < IRQ_COUNT; bit++)
+        if ((value >> bit) & 1) irq_clear(bit);
+      break;
     case REG_IRQ_ENABLE: model.irq_enable = value & IRQ_ENABLE_MASK; break;
     default: break;
   }
@@ -690,6 +843,12 @@ int mpim_model_apb_read_expect(int addr, int *data) {
     case REG_RING_SIZE: value = model.ring_size; break;
     case REG_RING_CONSUMER: value = model.ring_consumer; break;
     case REG_IRQ_ENABLE: value = model.irq_enable; break;
+    case REG_IRQ_STATUS:
+      for (int bit = 0; bit < IRQ_COUNT; bit++) {
+        if (!model.irq[bit].known) return APB_TIMING;
+        value |= (uint32_t)model.irq[bit].value << bit;
+      }
+      break;
     default: return APB_TIMING;
   }
   *data = (int)value;
@@ -707,8 +866,14 @@ void mpim_model_record(int n, svBitVecVal *rec) {
 void mpim_model_records_acknowledged(int producer) {
   if (producer < 0) return;
   if ((size_t)producer > model.record_count) producer = (int)model.record_count;
-  if ((size_t)producer > model.acknowledged) model.acknowledged = (size_t)producer;
+  for (size_t n = model.first_unacknowledged; n < (size_t)producer; n++) record_acknowledge(n);
 }
+
+void mpim_model_record_acknowledged(int n) {
+  if (n >= 0) record_acknowledge((size_t)n);
+}
+
+void mpim_model_settle(void) { irq_settle(); }
 
 void mpim_model_inject_error(const svBitVecVal *sector_addr, int on_write) {
   sector_set_add(on_write ? &model.write_errors : &model.read_errors, sector_addr[0]);
@@ -736,5 +901,6 @@ int mpim_model_take_read_error(int n, int operand, const svBitVecVal *sector_add
     mpim_image_write(entry->record_addr + i, value, !write_error_at(entry->record_addr));
   }
   model.cancel_mode = 1;
+  irq_cause(IRQ_FAULT);
   return 1;
 }

@@ -19,6 +19,8 @@ void mpim_model_host_write(const svBitVecVal *addr, const svBitVecVal *data,
                            const svBitVecVal *strb);
 void mpim_model_host_read(const svBitVecVal *addr, svBitVecVal *data);
 int mpim_model_host_read_expect(const svBitVecVal *addr, svBitVecVal *data, svBitVecVal *known);
+int mpim_model_host_read_alternative(const svBitVecVal *addr, svBitVecVal *data,
+                                     svBitVecVal *known);
 
 int mpim_model_descriptor(const svBitVecVal *desc, int accepted);
 
@@ -29,6 +31,8 @@ int mpim_model_apb_read_expect(int addr, int *data);
 int mpim_model_record_count(void);
 void mpim_model_record(int n, svBitVecVal *rec);
 void mpim_model_records_acknowledged(int producer);
+void mpim_model_record_acknowledged(int n);
+void mpim_model_settle(void);
 
 void mpim_model_inject_error(const svBitVecVal *sector_addr, int on_write);
 int mpim_model_take_read_error(int n, int operand, const svBitVecVal *sector_addr);

@@ -37,6 +37,11 @@ import "DPI-C" function int mpim_model_host_read_expect(
   output bit [511:0] data,
   output bit [ 63:0] known
 );
+import "DPI-C" function int mpim_model_host_read_alternative(
+  input  bit [ 39:0] addr,
+  output bit [511:0] data,
+  output bit [ 63:0] known
+);
 
 import "DPI-C" function int mpim_model_descriptor(
   input bit [511:0] desc,
@@ -63,6 +68,8 @@ import "DPI-C" function void mpim_model_record(
   output bit [255:0] rec
 );
 import "DPI-C" function void mpim_model_records_acknowledged(input int producer);
+import "DPI-C" function void mpim_model_record_acknowledged(input int n);
+import "DPI-C" function void mpim_model_settle();
 
 import "DPI-C" function void mpim_model_inject_error(
   input bit [31:0] sector_addr,

@@ -514,14 +514,26 @@ static void test_ring_and_reset(void) {
     svBitVecVal mask[2];
     to_words(0x80000, a);
     mpim_model_host_read_expect(a, data, mask);
-    check(mask[0] == 0 && mask[1] == 0, "ring read unstable", 0);
+    check(mask[0] == 0xFFFFFFFF && mask[1] == 0xFFFFFFFF && data[0] == 0 && data[9] == 0,
+          "ring read old", 0);
+    check(mpim_model_host_read_alternative(a, data, mask) == 1 && mask[0] == 0xFFFFFFFF &&
+              data[1] == 0x3001A001 && data[8] == 1 && data[9] == 0x3081A002,
+          "ring read new", 0);
+    mpim_model_record_acknowledged(1);
+    mpim_model_host_read_expect(a, data, mask);
+    check(data[1] == 0 && data[9] == 0x3081A002, "ring read out of order", 0);
     mpim_model_records_acknowledged(2);
     mpim_model_host_read_expect(a, data, mask);
-    check(mask[0] == 0 && mask[1] == 0xFFFFFFFF, "ring read partly stable", 0);
+    check(mask[0] == 0xFFFFFFFF && data[1] == 0x3001A001 && data[9] == 0x3081A002,
+          "ring read second lap old", 0);
+    check(mpim_model_host_read_alternative(a, data, mask) == 1 && data[0] == 2 &&
+              data[1] == 0x3001A003 && data[9] == 0x3081A002,
+          "ring read second lap new", 0);
     mpim_model_records_acknowledged(3);
     mpim_model_host_read_expect(a, data, mask);
     check(mask[0] == 0xFFFFFFFF && mask[1] == 0xFFFFFFFF && data[1] == 0x3001A003,
           "ring read stable", 0);
+    check(mpim_model_host_read_alternative(a, data, mask) == 0, "ring read one outcome", 0);
   }
 
   {
@@ -627,6 +639,45 @@ static void test_registers_and_host(void) {
         "host read zero", 0);
 }
 
+static void test_interrupts(void) {
+  struct fields fill = {0x02, 0, 0, 0, 1, 0x100, 0, 0, 0x18000, 0x22};
+  struct fields bad = {0x03, 0, 0, 0, 1, 0x100, 0, 0, 0x18000, 0};
+  svBitVecVal words[16];
+  int value;
+  init(1);
+  apb(0x010, 0x2);
+  set_regions();
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0, "irq reset", 0);
+  check(submit(&fill, 1) == OK, "irq fill", 0);
+  check(mpim_model_apb_read_expect(0x030, &value) == 0, "irq completion pending", 0);
+  mpim_model_settle();
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 1, "irq completion", 0);
+  apb(0x034, 0xF);
+  apb(0x010, 0xF);
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 1, "irq other write", 0);
+  apb(0x030, 0x1);
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0, "irq cleared", 0);
+  check(submit(&bad, 2) == INVALID, "irq fault", 0);
+  apb(0x00C, 1);
+  mpim_model_settle();
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 3, "irq fault set", 0);
+  make_descriptor(&fill, 3, words);
+  mpim_model_descriptor(words, 0);
+  mpim_model_settle();
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0xB, "irq refused", 0);
+  apb(0x030, 0x2);
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0x9, "irq one bit", 0);
+  apb(0x030, 0xF);
+  check(submit(&fill, 4) == OK, "irq second fill", 0);
+  apb(0x030, 0x1);
+  mpim_model_settle();
+  check(mpim_model_apb_read_expect(0x030, &value) == 0, "irq clear racing a cause", 0);
+  apb(0x030, 0x1);
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0, "irq clear after", 0);
+  mpim_model_reset();
+  check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0, "irq after reset", 0);
+}
+
 // a reader of a queued command's result that saw an injected error instead
 static void test_free_read_error(void) {
   struct fields copy = {0x01, 1, 0, 0, 1, 512, 0x10000, 0, 0x11000, 0};
@@ -662,6 +713,7 @@ int main(void) {
   test_ring_and_reset();
   test_registers_and_host();
   test_free_read_error();
+  test_interrupts();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }

@@ -196,6 +196,9 @@ package mpim_tb_pkg;
     bit expect_in;
     logic [511:0] expected[$];
     logic [63:0] expected_known[$];
+    logic [511:0] alternative[$];
+    logic [63:0] alternative_known[$];
+    bit has_alternative[$];
     bit checked;
     bit done;
     int status;
@@ -242,6 +245,10 @@ package mpim_tb_pkg;
   int unsigned descriptors_refused;
   int unsigned status_counts[16];
 
+  // ring slots read by the host while their record was pending, and halves that took the new one
+  int unsigned ring_halves_checked;
+  int unsigned ring_halves_new;
+
   function automatic void compare_read(host_txn txn);
     if (txn.checked || !txn.expect_in || txn.rdata.size() != int'(txn.len) + 1) return;
     txn.checked = 1'b1;
@@ -273,6 +280,30 @@ package mpim_tb_pkg;
                    txn.rresp[beat]
                    ));
         for (int i = 0; i < 64; i++) mask[i*8+:8] = {8{txn.expected_known[beat][i]}};
+
+        // a ring slot being written returns its old or its new record, whole
+        if (txn.has_alternative[beat]) begin
+          logic [511:0] alt_mask;
+          for (int i = 0; i < 64; i++) alt_mask[i*8+:8] = {8{txn.alternative_known[beat][i]}};
+          for (int half = 0; half < 2; half++) begin
+            bit old_match = (txn.rdata[beat][half*256+:256] & mask[half*256+:256]) ===
+                (txn.expected[beat][half*256+:256] & mask[half*256+:256]);
+            bit new_match = (txn.rdata[beat][half*256+:256] & alt_mask[half*256+:256]) ===
+                (txn.alternative[beat][half*256+:256] & alt_mask[half*256+:256]);
+            ring_halves_checked++;
+            if (!old_match && new_match) ring_halves_new++;
+            if (!old_match && !new_match)
+              tb_error($sformatf(
+                       "host read id %0h addr %0h: ring slot %h, expected old %h or new %h",
+                       txn.id,
+                       txn.addr + 40'(beat * 64 + half * 32),
+                       txn.rdata[beat][half*256+:256],
+                       txn.expected[beat][half*256+:256],
+                       txn.alternative[beat][half*256+:256]
+                       ));
+          end
+          continue;
+        end
         if ((txn.rdata[beat] & mask) !== (txn.expected[beat] & mask))
           tb_error($sformatf(
                    "host read id %0h addr %0h beat %0d: data %h, expected %h",
@@ -326,6 +357,10 @@ package mpim_tb_pkg;
             int answer = mpim_model_host_read_expect(txn.addr + 40'(beat * 64), data, known);
             txn.expected.push_back(data);
             txn.expected_known.push_back(known);
+            txn.has_alternative.push_back(
+                mpim_model_host_read_alternative(txn.addr + 40'(beat * 64), data, known) != 0);
+            txn.alternative.push_back(data);
+            txn.alternative_known.push_back(known);
             txn.beat_error[beat] = answer == 2;
           end
           txn.expect_in = 1'b1;

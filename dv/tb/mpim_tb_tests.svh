@@ -587,12 +587,24 @@ task automatic test_ring_full();
   apb.read(RegRingProducer, producer);
   if (producer > 4) tb_error($sformatf("RING_PRODUCER %0d past a ring of 4", producer));
 
+  // the full ring holds its old records while newer ones wait
+  for (int i = 0; i < 8; i++) begin
+    read_ring_slots(RingBase, 2);
+    repeat (30) @(posedge clk_i);
+  end
+  wait_host_idle();
+
   // queued commands execute while the ring is full
   wait_host_idle();
   check_image();
   consumer_period = 50;
   consumer_enable = 1'b1;
-  repeat (20) operation(OpFill, TypeU32, random_length(4));
+  repeat (20) begin
+    operation(OpFill, TypeU32, random_length(4));
+    read_ring_slots(RingBase, 2);
+  end
+  wait_host_idle();
+  require_ring_reads(16);
 endtask
 
 task automatic test_aligned_8k();
@@ -608,9 +620,21 @@ endtask
 
 task automatic test_copy_ring();
   logic [39:0] ring = alloc(256 * 8) + 40'(256 * 3);
+  bit copies_done = 1'b0;
   consumer_period = 40;
   setup(3, ring);
-  repeat (40) operation(OpCopy, TypeU32, 16384);
+  fork
+    begin
+      repeat (40) operation(OpCopy, TypeU32, 16384);
+      copies_done = 1'b1;
+    end
+    while (!copies_done) begin
+      repeat (20 + $urandom % 20) @(posedge clk_i);
+      read_ring_slots(ring, 3);
+    end
+  join
+  wait_host_idle();
+  require_ring_reads(20);
 endtask
 
 task automatic test_random_mix();
@@ -720,6 +744,7 @@ endtask
 `include "mpim_tb_tests_review.svh"
 `include "mpim_tb_tests_targets.svh"
 `include "mpim_tb_tests_random.svh"
+`include "mpim_tb_tests_regs.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
@@ -787,8 +812,16 @@ bit test_found;
 `MPIM_TB_TEST(random_overlap)
 `MPIM_TB_TEST(random_fp_mix)
 `MPIM_TB_TEST(fp_unsupported)
+`MPIM_TB_TEST(irq_status)
+`MPIM_TB_TEST(host_write_share)
+`MPIM_TB_TEST(first_read_latency)
 
 task automatic run_test();
+  string reason;
+  if (size_assumed(test_name, reason)) begin
+    tb_error(reason);
+    return;
+  end
   test_started = 1'b1;
   @(posedge clk_i);
   if (!test_found) tb_error($sformatf("unknown test %s", test_name));

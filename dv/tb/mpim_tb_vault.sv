@@ -51,6 +51,7 @@ module mpim_tb_vault
   int response_selected;
   longint unsigned now;
   int unsigned read_held_cycles;
+  int unsigned record_seqs[$];
 
   localparam int unsigned ReadHoldLimit = 16;
 
@@ -132,6 +133,7 @@ module mpim_tb_vault
       tb_error($sformatf("%s record %0d at %h, expected %h", name(), seq, addr, expected_addr));
     if (records_seen.exists(seq)) tb_error($sformatf("%s record %0d written twice", name(), seq));
     records_seen[seq] = data;
+    record_seqs.push_back(seq);
   endfunction
 
   // first request of its id that is due
@@ -151,6 +153,7 @@ module mpim_tb_vault
       reads.delete();
       writes.delete();
       responses.delete();
+      record_seqs.delete();
       read_selected = -1;
       response_selected = -1;
       read_held_cycles = 0;
@@ -186,7 +189,10 @@ module mpim_tb_vault
 
       // write response out
       if (bvalid && bready) begin
-        if (responses[response_selected].id == 6'h01) records_acknowledged++;
+        if (responses[response_selected].id == 6'h01) begin
+          records_acknowledged++;
+          if (record_seqs.size() > 0) mpim_model_record_acknowledged(int'(record_seqs.pop_front()));
+        end
         responses.delete(response_selected);
       end
 
