@@ -40,7 +40,13 @@ These checks run in every top-level test.
    * - model comparison
      - Every host read beat, every write response, every completion record
        and the final memory image against the model, applied in host-port
-       arrival order
+       arrival order. A host read of a ring slot whose record is not yet
+       acknowledged must return the slot's previous contents or that record,
+       whole
+   * - ``IRQ_STATUS``
+     - Checked by the model once the test has let every cause settle (engine
+       idle, every record acknowledged). A clear written while a cause was
+       pending leaves the bit unchecked until the next clear
    * - vault model
      - Engine bursts are one sector, host pieces stay inside one sector and
        on their own port, an engine read tag is never reused while
@@ -84,8 +90,14 @@ Main path
      - Commands after a fault are CANCELLED until HALT_CLEAR, then run
      - ``cancel``, ``cancel_read_error``, ``vault_errors``, ``read_error_repeat``
    * - queue and ring full
-     - Refused descriptors with SLVERR, a small ring whose records wait for RING_CONSUMER
-     - ``queue_full``, ``ring_full``
+     - Refused descriptors with SLVERR, a small ring whose records wait for
+       RING_CONSUMER, host reads of the ring slots while records wait
+     - ``queue_full``, ``ring_full``, ``copy_ring``
+   * - interrupts
+     - Each of the four causes sets its bit, a write to another register
+       (including HALT_CLEAR and COUNTER_CLEAR) leaves IRQ_STATUS alone, a
+       one clears exactly its bit, and ``irq_o`` follows IRQ_ENABLE
+     - ``irq_status``
    * - long streams
      - More commands than queue entries, random lengths and opcodes, operands congruent modulo 8 KiB
      - ``stream``, ``random_mix``, ``aligned_8k``, ``copy_ring``
@@ -237,6 +249,16 @@ fails when the figure misses the limit of ``interface.rst``.
        least one engine beat in four cycles, or the test fails
      - ``target_host_share``, with ``+HOST_256``
 
+``host_write_share`` runs on the four-port build, where the host can offer
+more than one eighth of every port. It offers about a fifth of each port as
+256-B writes beside a continuous 16 KiB copy stream and requires a host
+share of at least one eighth on every port. ``first_read_latency`` applies
+the host read latency bound to a read accepted in the first cycle after
+reset and to the same read on an idle engine later.
+
+The four target tests above measure at 32 ports and 32 queue entries and fail
+at once with that reason on a smaller build.
+
 Two measurements have no specified limit and assert correctness only.
 ``passthrough`` prints ``MEASURE passthrough_64`` and
 ``MEASURE passthrough_256``, the bytes per cycle of 1,024 host reads of
@@ -250,13 +272,57 @@ returned. It prints ``MEASURE wgap_cycles``.
 Cover points
 ------------
 
-These cover points are planned for the coverage run. Each is to be counted
-by the testbench monitors, and a point that no test hits fails that run.
+The cover points are ``cover property`` statements in
+``dv/sva/mpim_cover_checker.sv``, bound to the ports of ``mpim_top``. They
+see only the ports, so every point is defined by traffic and register
+values. A record is joined to its descriptor by SEQ.
 
-* every opcode and type, with vector and scalar B where allowed
-* every status code in a record
-* a partial last sector on every operand kind
-* a refused descriptor, a full ring, HALTED set and cleared
-* host responses of two IDs returned out of acceptance order
-* a vault port with its engine read tags all in use
-* a bank allocation granted from the reserve
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - Hit when
+   * - ``g_opcode[o].g_type[t].g_allowed.cp_opcode_type``
+     - a record with status OK or WRITE_ERROR for each allowed opcode and type
+   * - ``g_status[s].cp_status``
+     - a record with each of the eight status codes
+   * - ``g_cond[c].cp_cmpsel_cond``, ``cp_b_scalar_integer``, ``cp_b_scalar_fp``
+     - an executed CMPSEL of each condition, an executed scalar-B command
+   * - ``g_flag[f].cp_fp_flag``, ``g_fault_operand[n].cp_fault_operand``
+     - each sticky flag in a record, each fault operand A, B, destination
+   * - ``cp_zero_length``, ``cp_full_length``
+     - an executed command of 0 and of 16384 bytes
+   * - ``cp_partial_copy``, ``cp_partial_fill``, ``cp_partial_two_sources``,
+       ``cp_partial_scalar_b``
+     - an executed command with a partial last sector on each operand kind
+   * - ``cp_descriptor_refused``, ``cp_queue_full``
+     - a descriptor answered SLVERR, STATUS read with FREE_ENTRIES zero
+   * - ``cp_ring_full``, ``cp_ring_wrap``, ``cp_ring_wait``
+     - records written up to the ring size past RING_CONSUMER, a record in
+       its second lap, RING_WAIT read non-zero
+   * - ``cp_halted``, ``cp_halt_clear``, ``cp_counter_clear``, ``cp_apb_slverr``
+     - STATUS read with HALTED set, each CONTROL bit written, a PSLVERR
+   * - ``g_irq[i].cp_irq_cause``, ``cp_irq_out``
+     - IRQ_STATUS read with each cause set, ``irq_o`` high
+   * - ``cp_fetch_slot_stall``, ``cp_host_held``
+     - FETCH_SLOT_STALL (buffer full) and HOST_HELD read non-zero
+   * - ``cp_host_read_reordered``
+     - a host read burst returned ahead of an older read of another ID
+   * - ``cp_host_read_slverr``, ``cp_host_write_slverr``, ``cp_host_illegal_read``
+     - host error responses and an illegal read burst
+   * - ``cp_engine_tags_full``, ``cp_port_reads_32``
+     - a port with ENGINE_READ_TAGS engine reads outstanding, a port with 32
+       reads outstanding
+   * - ``cp_engine_read_error``, ``cp_engine_write_error``, ``cp_record_write_error``
+     - an error response to an engine read, an engine write and a record write
+   * - ``cp_host_piece_with_engine_reads``, ``cp_host_write_beside_engine_write``
+     - a host read piece issued while the engine holds its tags, a host write
+       piece issued while the port's W channel is busy
+   * - ``cp_reset_under_traffic``, ``cp_first_cycle_read``, ``cp_first_cycle_write``
+     - reset asserted with vault traffic outstanding, a host read and a host
+       write accepted in the first cycle a master can drive after reset
+
+Two planned points cannot be seen at the ports and have no cover point: a
+full hold table and a bank allocation granted from the reserve. The unit
+checkers are the place for them.

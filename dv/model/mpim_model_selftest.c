@@ -678,6 +678,27 @@ static void test_interrupts(void) {
   check(mpim_model_apb_read_expect(0x030, &value) == 1 && value == 0, "irq after reset", 0);
 }
 
+// a record acknowledged before the model has its descriptor
+static void test_early_acknowledgment(void) {
+  struct fields fill = {0x02, 0, 0, 0, 1, 0x100, 0, 0, 0x18000, 0x22};
+  svBitVecVal a[2];
+  svBitVecVal data[16];
+  svBitVecVal mask[2];
+  init(1);
+  apb(0x010, 0x2);
+  apb(0x020, 0x800);
+  apb(0x024, 1);
+  set_regions();
+  mpim_model_record_acknowledged(1);
+  check(submit(&fill, 1) == OK && submit(&fill, 2) == OK, "early fills", 0);
+  to_words(0x80000, a);
+  check(mpim_model_host_read_alternative(a, data, mask) == 1, "first record pending", 0);
+  mpim_model_host_read_expect(a, data, mask);
+  check(data[0] == 0 && data[9] == 0x30010002 && data[8] == 1, "second record acknowledged early", 0);
+  mpim_model_record_acknowledged(0);
+  check(mpim_model_host_read_alternative(a, data, mask) == 0, "both acknowledged", 0);
+}
+
 // a reader of a queued command's result that saw an injected error instead
 static void test_free_read_error(void) {
   struct fields copy = {0x01, 1, 0, 0, 1, 512, 0x10000, 0, 0x11000, 0};
@@ -714,6 +735,7 @@ int main(void) {
   test_registers_and_host();
   test_free_read_error();
   test_interrupts();
+  test_early_acknowledgment();
   printf("%d checks, %d failures\n", checks, failures);
   return failures != 0;
 }

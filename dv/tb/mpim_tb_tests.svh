@@ -576,10 +576,11 @@ endtask
 
 task automatic test_ring_full();
   logic [31:0] producer;
+  // a paced issue waits for queue room, which a full ring holds back past QueueDepth + 3
   consumer_enable = 1'b0;
   setup(2);
   wait_host_idle();
-  repeat (20) begin
+  repeat (QueueDepth + 3 < 20 ? QueueDepth + 3 : 20) begin
     operation(OpCopy, TypeU32, random_length(4));
     wait_host_idle();
   end

@@ -120,8 +120,13 @@ task automatic test_irq_status();
 endtask
 
 // host share of every port with host writes only, under a continuous copy stream.
-// The host offers about 20% of each port, so a share below 1/8 means the arbiter held it back
+// The host offers HOST_LOAD percent of each port (20 by default) as 256-B writes, so a share
+// below 1/8 means the arbiter held it back.
+// With +HOT_PORT every write goes to port 0, more than the port can carry, and the
+// arbiter alone sets the split on that port.
 task automatic test_host_write_share();
+  bit hot = $test$plusargs("HOT_PORT");
+  int unsigned load = 20;
   int unsigned window = 4000;
   longint unsigned start;
   logic [39:0] next_write = HostBase + 40'h100_0000;
@@ -132,6 +137,7 @@ task automatic test_host_write_share();
   vault_stall_pct = 0;
   host.stall_pct = 0;
   host.gap_max = 0;
+  void'($value$plusargs("HOST_LOAD=%d", load));
   setup();
   fork
     while (!window_done) operation(OpCopy, TypeU32, 16384);
@@ -142,7 +148,11 @@ task automatic test_host_write_share();
       start = cycle;
       // about a fifth of each port offered to 256-B host writes
       while (cycle < start + window) begin
-        if ($urandom % 40 < (NumPorts < 10 ? NumPorts : 10) && host.write_queue.size() < 16) begin
+        while (hot && host.write_queue.size() < 16) begin
+          host_write_beats(next_write, 4, 8'($urandom % 8));
+          next_write += 40'(NumPorts * 256);
+        end
+        if (!hot && $urandom % 800 < load * NumPorts && host.write_queue.size() < 16) begin
           int unsigned port = $urandom % NumPorts;
           host_write_beats(next_write + 40'(port * 256), 4, 8'($urandom % 8));
           next_write += 40'(NumPorts * 256);
@@ -153,7 +163,7 @@ task automatic test_host_write_share();
       window_done = 1'b1;
     end
   join
-  for (int port = 0; port < NumPorts; port++) begin
+  for (int port = 0; port < (hot ? 1 : NumPorts); port++) begin
     real share = real'(port_host_beats[port]) /
         real'(port_host_beats[port] + port_engine_beats[port] + 1);
     $display("port %0d: %0d host beats, %0d engine beats, host share %0.4f", port,
@@ -235,6 +245,11 @@ function automatic bit size_assumed(string name, output string reason);
                          name, NumPorts, QueueDepth);
       return 1'b1;
     end
+  end
+  if (name == "host_write_share" && NumPorts > 8) begin
+    reason = $sformatf("host_write_share needs at most 8 ports, where 256-B host writes can offer more than 1/8 of every port, this build has %0d ports",
+                       NumPorts);
+    return 1'b1;
   end
   return 1'b0;
 endfunction
