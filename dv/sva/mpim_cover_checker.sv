@@ -65,14 +65,6 @@ module mpim_cover_checker
   input logic irq_o
 );
 
-  localparam int unsigned NumOpcodes = 17;
-  localparam logic [7:0] Opcodes[NumOpcodes] = '{
-      8'h01, 8'h02, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h15, 8'h16, 8'h17, 8'h18, 8'h19, 8'h1A,
-      8'h20, 8'h21, 8'h22, 8'h23
-  };
-  localparam int unsigned NumTypes = 6;
-  localparam int unsigned NumStatuses = 8;
-  localparam logic [3:0] Statuses[NumStatuses] = '{4'h0, 4'h1, 4'h2, 4'h3, 4'h8, 4'h9, 4'hA, 4'hB};
   localparam int unsigned EngineReadTagsReset = 15;
   localparam logic [VaultIdW-1:0] RecordId = 6'h01;
   localparam logic [VaultIdW-1:0] HostIdBase = 6'h20;
@@ -85,12 +77,6 @@ module mpim_cover_checker
     logic       b_scalar;
     logic [31:0] length;
   } host_write_t;
-
-  function automatic bit type_allowed(logic [7:0] opcode, int unsigned elem_type);
-    if (opcode <= 8'h02) return 1'b1;
-    if (opcode < 8'h20) return elem_type < 4;
-    return elem_type >= 4;
-  endfunction
 
   // descriptors, in acceptance order
   host_write_t host_writes[int unsigned][$];
@@ -177,36 +163,105 @@ module mpim_cover_checker
     end
   end
 
-  // every opcode and type executed, every status, condition and flag recorded
-  for (genvar op = 0; op < NumOpcodes; op++) begin : g_opcode
-    for (genvar elem_type = 0; elem_type < NumTypes; elem_type++) begin : g_type
-      if (type_allowed(Opcodes[op], elem_type)) begin : g_allowed
-        cp_opcode_type: cover property (@(posedge clk_i) disable iff (!rst_ni)
-          record_executed && record_command.opcode == Opcodes[op] &&
-          record_command.elem_type == 4'(elem_type));
-      end
-    end
-  end
+  // every opcode and type executed, every status, condition and flag recorded.
+  // The points are written out one per line, because coverage merges the points of a
+  // generate loop into one.
+`define MPIM_CP_OPCODE_TYPE(NAME, OPCODE, TYPE) \
+  cp_``NAME: cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    record_executed && record_command.opcode == OPCODE && record_command.elem_type == TYPE);
 
-  for (genvar status = 0; status < NumStatuses; status++) begin : g_status
-    cp_status: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_fire && record_status == Statuses[status]);
-  end
+  `MPIM_CP_OPCODE_TYPE(copy_i32, 8'h01, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(copy_u32, 8'h01, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(copy_i64, 8'h01, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(copy_u64, 8'h01, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(copy_f32, 8'h01, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(copy_f64, 8'h01, 4'd5)
+  `MPIM_CP_OPCODE_TYPE(fill_i32, 8'h02, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(fill_u32, 8'h02, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(fill_i64, 8'h02, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(fill_u64, 8'h02, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(fill_f32, 8'h02, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(fill_f64, 8'h02, 4'd5)
+  `MPIM_CP_OPCODE_TYPE(add_i32, 8'h10, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(add_u32, 8'h10, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(add_i64, 8'h10, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(add_u64, 8'h10, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(sub_i32, 8'h11, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(sub_u32, 8'h11, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(sub_i64, 8'h11, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(sub_u64, 8'h11, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(min_i32, 8'h12, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(min_u32, 8'h12, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(min_i64, 8'h12, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(min_u64, 8'h12, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(max_i32, 8'h13, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(max_u32, 8'h13, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(max_i64, 8'h13, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(max_u64, 8'h13, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(and_i32, 8'h14, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(and_u32, 8'h14, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(and_i64, 8'h14, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(and_u64, 8'h14, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(or_i32, 8'h15, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(or_u32, 8'h15, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(or_i64, 8'h15, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(or_u64, 8'h15, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(xor_i32, 8'h16, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(xor_u32, 8'h16, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(xor_i64, 8'h16, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(xor_u64, 8'h16, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(sll_i32, 8'h17, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(sll_u32, 8'h17, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(sll_i64, 8'h17, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(sll_u64, 8'h17, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(srl_i32, 8'h18, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(srl_u32, 8'h18, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(srl_i64, 8'h18, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(srl_u64, 8'h18, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(sra_i32, 8'h19, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(sra_u32, 8'h19, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(sra_i64, 8'h19, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(sra_u64, 8'h19, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(cmpsel_i32, 8'h1A, 4'd0)
+  `MPIM_CP_OPCODE_TYPE(cmpsel_u32, 8'h1A, 4'd1)
+  `MPIM_CP_OPCODE_TYPE(cmpsel_i64, 8'h1A, 4'd2)
+  `MPIM_CP_OPCODE_TYPE(cmpsel_u64, 8'h1A, 4'd3)
+  `MPIM_CP_OPCODE_TYPE(fadd_f32, 8'h20, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(fadd_f64, 8'h20, 4'd5)
+  `MPIM_CP_OPCODE_TYPE(fsub_f32, 8'h21, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(fsub_f64, 8'h21, 4'd5)
+  `MPIM_CP_OPCODE_TYPE(fmul_f32, 8'h22, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(fmul_f64, 8'h22, 4'd5)
+  `MPIM_CP_OPCODE_TYPE(fma_f32, 8'h23, 4'd4)
+  `MPIM_CP_OPCODE_TYPE(fma_f64, 8'h23, 4'd5)
 
-  for (genvar cond = 0; cond < 6; cond++) begin : g_cond
-    cp_cmpsel_cond: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'(cond));
-  end
+`define MPIM_CP_RECORD(NAME, CONDITION) \
+  cp_``NAME: cover property (@(posedge clk_i) disable iff (!rst_ni) CONDITION);
 
-  for (genvar flag = 0; flag < 4; flag++) begin : g_flag
-    cp_fp_flag: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_executed && record_data[56+flag]);
-  end
+  `MPIM_CP_RECORD(status_ok, record_fire && record_status == 4'h0)
+  `MPIM_CP_RECORD(status_write_error, record_fire && record_status == 4'h1)
+  `MPIM_CP_RECORD(status_cancelled, record_fire && record_status == 4'h2)
+  `MPIM_CP_RECORD(status_context_disabled, record_fire && record_status == 4'h3)
+  `MPIM_CP_RECORD(status_invalid, record_fire && record_status == 4'h8)
+  `MPIM_CP_RECORD(status_unsupported, record_fire && record_status == 4'h9)
+  `MPIM_CP_RECORD(status_region_fault, record_fire && record_status == 4'hA)
+  `MPIM_CP_RECORD(status_read_error, record_fire && record_status == 4'hB)
 
-  for (genvar operand = 0; operand < 3; operand++) begin : g_fault_operand
-    cp_fault_operand: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      record_fire && record_data[61:60] == 2'(operand));
-  end
+  `MPIM_CP_RECORD(cmpsel_eq, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd0)
+  `MPIM_CP_RECORD(cmpsel_ne, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd1)
+  `MPIM_CP_RECORD(cmpsel_lt, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd2)
+  `MPIM_CP_RECORD(cmpsel_le, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd3)
+  `MPIM_CP_RECORD(cmpsel_gt, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd4)
+  `MPIM_CP_RECORD(cmpsel_ge, record_executed && record_command.opcode == 8'h1A && record_command.cond == 3'd5)
+
+  `MPIM_CP_RECORD(flag_nx, record_executed && record_data[56])
+  `MPIM_CP_RECORD(flag_uf, record_executed && record_data[57])
+  `MPIM_CP_RECORD(flag_of, record_executed && record_data[58])
+  `MPIM_CP_RECORD(flag_nv, record_executed && record_data[59])
+
+  `MPIM_CP_RECORD(fault_operand_a, record_fire && record_data[61:60] == 2'd0)
+  `MPIM_CP_RECORD(fault_operand_b, record_fire && record_data[61:60] == 2'd1)
+  `MPIM_CP_RECORD(fault_operand_destination, record_fire && record_data[61:60] == 2'd2)
 
   cp_b_scalar_integer: cover property (@(posedge clk_i) disable iff (!rst_ni)
     record_executed && record_command.b_scalar && record_command.opcode < 8'h20);
@@ -293,10 +348,10 @@ module mpim_cover_checker
     apb_fire && !pwrite && paddr == 12'h070 && prdata != 0);
 
   // interrupts
-  for (genvar cause = 0; cause < 4; cause++) begin : g_irq
-    cp_irq_cause: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      apb_fire && !pwrite && paddr == 12'h030 && prdata[cause]);
-  end
+  `MPIM_CP_RECORD(irq_completion, apb_fire && !pwrite && paddr == 12'h030 && prdata[0])
+  `MPIM_CP_RECORD(irq_fault, apb_fire && !pwrite && paddr == 12'h030 && prdata[1])
+  `MPIM_CP_RECORD(irq_write_error, apb_fire && !pwrite && paddr == 12'h030 && prdata[2])
+  `MPIM_CP_RECORD(irq_refused, apb_fire && !pwrite && paddr == 12'h030 && prdata[3])
 
   cp_irq_out: cover property (@(posedge clk_i) disable iff (!rst_ni) irq_o);
 
@@ -442,5 +497,8 @@ module mpim_cover_checker
   cp_first_cycle_write: cover property (@(posedge clk_i) first_cycle && aw_fire);
 
 endmodule
+
+`undef MPIM_CP_OPCODE_TYPE
+`undef MPIM_CP_RECORD
 
 bind mpim_top mpim_cover_checker #(.NumPorts(NumPorts)) u_mpim_cover_checker (.*);
