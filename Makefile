@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test test-top test-quick mutants model clean
+.PHONY: all lint elab test test-full test-top test-quick mutants model clean
 
 all: lint elab test
 
@@ -29,30 +29,38 @@ elab-%:
 	  syn/loops.ys > $(BUILD_DIR)/elab/$*_loops.ys
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*_loops.log -s $(BUILD_DIR)/elab/$*_loops.ys
 
+# the four-port builds carry coverage, so the tests that run on them also
+# measure it; the full-size builds stay fast
+TEST_DIR := $(BUILD_DIR)/tests
+COVERAGE_BUILDS := full4 intmove4
+TEST_ENV = BUILD_DIR=$(TEST_DIR) COVERAGE="$(COVERAGE_BUILDS)"
+
+# the ci tier of the test list
 test:
-	bash dv/run_all.sh
+	$(TEST_ENV) TIER=ci bash dv/run_all.sh
+
+test-full:
+	$(TEST_ENV) bash dv/run_all.sh
 
 test-top:
-	bash dv/run_tests.sh
+	$(TEST_ENV) bash dv/run_tests.sh
 
 # the tests of the four-port builds only
 test-quick:
 	@mkdir -p $(BUILD_DIR)
 	grep -E '^[a-z_0-9]+ [0-9]+ (full4|intmove4)( |$$)' dv/tests/tests.txt > $(BUILD_DIR)/quick_tests.txt
-	bash dv/run_tests.sh $(BUILD_DIR)/quick_tests.txt
+	$(TEST_ENV) bash dv/run_tests.sh $(BUILD_DIR)/quick_tests.txt
 
-# line and branch coverage of the RTL over a top-level test list, exclusions in dv/tb/mpim_coverage.vlt
-COVERAGE_DIR := $(BUILD_DIR)/coverage
-COVERAGE_LIST ?= dv/tests/tests.txt
-
-.PHONY: coverage
+# line, branch and cover-point coverage of the four-port tests, exclusions in
+# dv/tb/mpim_coverage.vlt; coverage-report reads what the last test run left
+.PHONY: coverage coverage-report
 
 coverage:
-	rm -rf $(COVERAGE_DIR)/coverage
-	COVERAGE=1 BUILD_DIR=$(COVERAGE_DIR) bash dv/run_tests.sh $(COVERAGE_LIST); status=$$?; \
-	  verilator_coverage --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/coverage/*.dat && \
-	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 \
-	    $(COVERAGE_DIR)/coverage/*.dat | grep -E '^ +(line|branch) +:' && exit $$status
+	$(MAKE) --no-print-directory test-quick; status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report && exit $$status
+
+coverage-report:
+	bash dv/coverage_report.sh $(TEST_DIR)/coverage
 
 include dv/unit/sequencer/sequencer.mk
 include dv/unit/opbuf/opbuf.mk

@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh [test list]; BUILD_DIR, JOBS, TEST_TIMEOUT and COVERAGE may be set
+# usage: dv/run_tests.sh [test list]; BUILD_DIR, JOBS, TEST_TIMEOUT, TIER, COVERAGE
+# and FULL_SIZE_OPT may be set
+#
+# COVERAGE names the builds to instrument for line, branch and cover-point
+# coverage (1 for all); each run of such a build leaves its own data file.
 #
 # builds: full and intmove at the shipped size, full4 and intmove4 at four
 # ports and four commands (the formal size). A build is reused while its inputs
@@ -13,10 +17,13 @@ build_dir=${BUILD_DIR:-build/tests}
 jobs=${JOBS:-$(nproc)}
 test_timeout=${TEST_TIMEOUT:-2400}
 mkdir -p "$build_dir/logs" "$build_dir/coverage"
+rm -f "$build_dir"/coverage/*.dat
 
 # a compiler cache, when installed, serves rebuilds and the mutant copies
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
+fi
+if [ -n "${OBJCACHE:-}" ]; then
   export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache} CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   export CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-8G}
@@ -24,6 +31,10 @@ fi
 
 tb_sources=(dv/tb/mpim_tb_pkg.sv dv/tb/mpim_tb_vault.sv dv/tb/mpim_tb_host.sv
   dv/tb/mpim_tb_apb.sv dv/tb/mpim_tb.sv)
+
+covered() {
+  [ "${COVERAGE:-}" = 1 ] || grep -qw -- "$1" <<<"${COVERAGE:-}"
+}
 
 build() {
   local name=$1 build_jobs=$2 variant=${1%4} defines=() checkers sources
@@ -43,15 +54,21 @@ build() {
   fi
   [ "$variant" != "$name" ] && defines+=(+define+MPIM_TB_SMALL)
   local coverage=()
-  [ -n "${COVERAGE:-}" ] && coverage=(--coverage-line dv/tb/mpim_coverage.vlt)
+  covered "$name" && coverage=(--coverage-line --coverage-user dv/tb/mpim_coverage.vlt)
+
+  # FULL_SIZE_OPT=-O1 optimizes the evaluation code of the full-size builds,
+  # which costs about three times the compile time and runs about five times
+  # faster; construction code stays unoptimized in every build
+  local opt=-O0
+  [ "$variant" = "$name" ] && opt=${FULL_SIZE_OPT:--O0}
 
   local command=(verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
     --x-initial unique --x-assign unique --timescale 1ns/1ps "${coverage[@]}"
     "${defines[@]}" -f "rtl/mpim_$variant.f" dv/models/fakeram7_64x256.sv
     dv/tb/mpim_tb.vlt $checkers "${tb_sources[@]}"
     $(ls dv/model/*.c | grep -v selftest)
-    -Idv/tb -Idv/model -CFLAGS "-O0 -I$PWD/dv/model" -LDFLAGS -lm
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    -Idv/tb -Idv/model -CFLAGS "-I$PWD/dv/model" -LDFLAGS -lm
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt"
     --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$build_jobs")
 
   # the stamp covers every file the build reads, and the command line
@@ -80,7 +97,7 @@ run() {
   shift 3
   local log="$build_dir/logs/${name}_${build}_$seed.log" result
   local coverage=()
-  [ -n "${COVERAGE:-}" ] && coverage=(+verilator+coverage+file+"$build_dir/coverage/${name}_${build}_$seed.dat")
+  covered "$build" && coverage=(+verilator+coverage+file+"$build_dir/coverage/${name}_${build}_$seed.dat")
   if [ ! -x "$build_dir/$build/Vmpim_tb" ]; then
     echo "FAIL $name $build seed $seed: build $build missing"
     return
@@ -97,22 +114,52 @@ run() {
     echo "FAIL $name $build seed $seed: ${result:-exit code $rc} ($log)"
   fi
 }
-export -f run
+export -f run covered
 export build_dir test_timeout COVERAGE
 
-# xargs -L would join a line that ends in a blank to the next one
-tests=$(grep -vE '^\s*(#|$)' "$list" | sed 's/[[:space:]]*$//')
+# a line is name seed build [tier] [plusargs]; the tier is ci (the default,
+# run by make test) or full (make test-full only). TIER=ci keeps the ci lines.
+# xargs -L would join a line that ends in a blank to the next one.
+tests=$(grep -vE '^\s*(#|$)' "$list" | awk -v want="${TIER:-}" '
+  {
+    tier = "ci"
+    first = 4
+    if (NF >= 4 && $4 !~ /^\+/) {
+      tier = $4
+      first = 5
+    }
+    if (tier != "ci" && tier != "full") {
+      print "unknown tier " tier " in: " $0 > "/dev/stderr"
+      bad = 1
+      next
+    }
+    if (want != "" && tier != want) next
+    line = $1 " " $2 " " $3
+    for (i = first; i <= NF; i++) line = line " " $i
+    print line
+  }
+  END { exit bad }') || exit 1
+if [ -z "$tests" ]; then
+  echo "no tests in $list${TIER:+ for tier $TIER}"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 builds=$(awk '{print $3}' <<<"$tests" | sort -u)
 
-# every build at once, sharing the jobs
+# every build at once, sharing the jobs; a build's tests start when it is
+# done, beside the builds still running
 count=$(wc -w <<<"$builds")
 per_build=$(((jobs + count - 1) / count))
 for name in $builds; do
-  build "$name" "$per_build" &
+  {
+    build "$name" "$per_build"
+    awk -v build="$name" '$3 == build' <<<"$tests" |
+      xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ >"$build_dir/logs/results_$name.txt"
+  } &
 done
 wait
 
-results=$(xargs -P "$jobs" -L 1 bash -c 'run "$@"' _ <<<"$tests")
+results=$(for name in $builds; do cat "$build_dir/logs/results_$name.txt"; done)
 
 passed=0
 failed=0

@@ -23,6 +23,11 @@ export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900}
 # each copy compiles the same C++ apart from the mutated module, so the
 # compiler cache of dv/run_tests.sh is shared by every copy
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
+# the unit testbench builds use it too
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 
 copy_tree() {
   mkdir -p "$1"
