@@ -719,6 +719,7 @@ endtask
 `include "mpim_tb_tests_corner.svh"
 `include "mpim_tb_tests_review.svh"
 `include "mpim_tb_tests_targets.svh"
+`include "mpim_tb_tests_order.svh"
 `include "mpim_tb_tests_random.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
@@ -787,6 +788,11 @@ bit test_found;
 `MPIM_TB_TEST(random_overlap)
 `MPIM_TB_TEST(random_fp_mix)
 `MPIM_TB_TEST(fp_unsupported)
+`MPIM_TB_TEST(forward_hold)
+`MPIM_TB_TEST(forward_error)
+`MPIM_TB_TEST(host_wait_disjoint)
+`MPIM_TB_TEST(host_latency_phases)
+`MPIM_TB_TEST(target_host_share_ports)
 
 task automatic run_test();
   test_started = 1'b1;

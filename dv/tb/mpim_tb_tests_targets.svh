@@ -428,3 +428,169 @@ task automatic test_wgap();
   end
   $display("MEASURE wgap_cycles %0d", total);
 endtask
+
+// phases of the added latency of 64-B host reads: host ar to vault arvalid, vault arvalid to
+// arready, and first vault r beat to first host r beat
+longint unsigned piece_arvalid_cycle[logic [39:0]];
+
+always @(posedge clk_i) begin
+  if (rst_ni) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (m_axi_arvalid[port] && m_axi_arid[port] >= 6'h20 &&
+          watch_host_read.exists(m_axi_araddr[port]) &&
+          !piece_arvalid_cycle.exists(m_axi_araddr[port]))
+        piece_arvalid_cycle[m_axi_araddr[port]] = cycle;
+    end
+  end
+end
+
+task automatic report_latency_phases(string phase, int unsigned first, ref int most);
+  int unsigned count = 0;
+  longint unsigned sums[4];
+  int phase_most[4];
+  foreach (phase_most[i]) phase_most[i] = -1000;
+  foreach (sums[i]) sums[i] = 0;
+  for (int i = first; i < measured_reads.size(); i++) begin
+    logic [39:0] addr = measured_reads[i];
+    int parts[4];
+    if (!host_first_beat.exists(addr) || !piece_first_beat.exists(addr) ||
+        !piece_ar_cycle.exists(addr) || !host_ar_cycle.exists(addr) ||
+        !piece_arvalid_cycle.exists(addr)) begin
+      tb_error($sformatf("host read %h not measured", addr));
+      continue;
+    end
+    parts[0] = int'(piece_arvalid_cycle[addr] - host_ar_cycle[addr]);
+    parts[1] = int'(piece_ar_cycle[addr] - piece_arvalid_cycle[addr]);
+    parts[2] = int'(host_first_beat[addr] - piece_first_beat[addr]) -
+        int'(host_r_beats_between(addr));
+    parts[3] = parts[0] + parts[1] + parts[2];
+    foreach (parts[k]) begin
+      sums[k] += longint'(parts[k]);
+      if (parts[k] > phase_most[k]) phase_most[k] = parts[k];
+    end
+    count++;
+  end
+  if (count == 0) return;
+  $display("MEASURE host_latency_%s ar_to_arvalid %0.1f/%0d arvalid_to_arready %0.1f/%0d r_to_host %0.1f/%0d added %0.1f/%0d (mean/most of %0d)",
+           phase, real'(sums[0]) / count, phase_most[0], real'(sums[1]) / count, phase_most[1],
+           real'(sums[2]) / count, phase_most[2], real'(sums[3]) / count, phase_most[3], count);
+  if (phase_most[3] > most) most = phase_most[3];
+endtask
+
+// the r_to_host phase excludes host beats of other bursts sent in between, as in
+// target_host_latency, so the sum is the added latency that the target limits
+task automatic test_host_latency_phases();
+  int most = -1000;
+  int unsigned first;
+  host.stall_pct = 0;
+  setup();
+  preload_random(HostBase + 40'h20_0000, 256 * 2048);
+  wait_host_idle();
+
+  // idle
+  first = measured_reads.size();
+  for (int i = 0; i < 16; i++) begin
+    measured_read(64, 8'(i % 4));
+    repeat (300) @(posedge clk_i);
+  end
+  wait_host_idle();
+  report_latency_phases("idle", first, most);
+
+  // under a full engine load
+  first = measured_reads.size();
+  fork
+    repeat (24) operation(OpAdd, TypeI32, 16384);
+    for (int i = 0; i < 32; i++) begin
+      repeat (40 + $urandom % 40) @(posedge clk_i);
+      measured_read(64, 8'(4 + i % 4));
+    end
+  join
+  wait_idle();
+  report_latency_phases("loaded", first, most);
+
+  // behind a read held on a queued command's destination
+  first = measured_reads.size();
+  for (int i = 0; i < 8; i++) begin
+    logic [39:0] d = alloc(16384);
+    operation(OpCopy, TypeU32, 16384);
+    issue(copy_descriptor(alloc(16384), d, 16384));
+    void'(host.read(d, 1, 8'h20));
+    repeat (4) @(posedge clk_i);
+    measured_read(64, 8'h30);
+    wait_idle();
+  end
+  report_latency_phases("behind_held", first, most);
+
+  // behind reads of other ids
+  first = measured_reads.size();
+  for (int i = 0; i < 8; i++) begin
+    for (int id = 0; id < 8; id++) void'(host.read(HostBase + 40'(64 * ($urandom % 256)), 1, 8'(id)));
+    measured_read(64, 8'h31);
+    wait_idle();
+  end
+  report_latency_phases("behind_other_ids", first, most);
+  report_target("host_read_added_cycles_64", real'(most), 4.0, 1'b0);
+endtask
+
+// host share on a few ports, so the host port's width is not the limit. Each access goes to
+// one of two ports, and about 0.4 host beats per cycle are offered to each, above the one in
+// eight that the target guarantees, while the copy stream keeps every port busy.
+task automatic test_target_host_share_ports();
+  int unsigned bytes = $test$plusargs("HOST_256") ? 256 : 64;
+  int unsigned target_ports[2] = '{1 % NumPorts, (NumPorts / 2 + 1) % NumPorts};
+  int unsigned window = 3000;
+  int unsigned per_mille = bytes == 64 ? 400 : 100;
+  longint unsigned offered[NumPorts];
+  longint unsigned start;
+  logic [39:0] next_write = HostBase + 40'h100_0000;
+  bit window_done = 1'b0;
+  bit read_next = 1'b0;
+  real least = 1.0;
+  vault_latency_min = 100;
+  vault_latency_max = 250;
+  host.stall_pct = 0;
+  host.gap_max = 0;
+  setup();
+  preload_random(HostBase, 65536);
+  foreach (offered[port]) offered[port] = 0;
+  fork
+    while (!window_done) operation(OpCopy, TypeU32, 16384);
+    begin
+      repeat (1500) @(posedge clk_i);
+      clear_measurements();
+      measure_on = 1'b1;
+      start = cycle;
+      while (cycle < start + window) begin
+        if ($urandom % 1000 < per_mille && host.read_queue.size() < 16 &&
+            host.write_queue.size() < 16) begin
+          int unsigned port = target_ports[$urandom%2];
+          logic [39:0] offset = 40'(port * 256 + (bytes == 64 ? 64 * ($urandom % 4) : 0));
+          offered[port] += bytes / 32;
+          if (read_next) begin
+            void'(host.read(HostBase + 40'(256 * NumPorts * ($urandom % 8)) + offset, bytes / 64,
+                            8'($urandom % 8)));
+          end else begin
+            host_write_beats(next_write + offset, bytes / 64, 8'(8 + $urandom % 8));
+            next_write += 40'(256 * NumPorts);
+          end
+          read_next = !read_next;
+        end
+        @(posedge clk_i);
+      end
+      measure_on  = 1'b0;
+      window_done = 1'b1;
+    end
+  join
+  foreach (target_ports[i]) begin
+    int unsigned port = target_ports[i];
+    real share = real'(port_host_beats[port]) /
+        real'(port_host_beats[port] + port_engine_beats[port] + 1);
+    $display("port %0d: %0d host beats of %0d offered, %0d engine beats", port,
+             port_host_beats[port], offered[port], port_engine_beats[port]);
+    if (port_engine_beats[port] < window / 4)
+      tb_error($sformatf("port %0d engine beats %0d, no full engine load", port,
+                         port_engine_beats[port]));
+    if (share < least) least = share;
+  end
+  report_target($sformatf("host_share_ports_%0d", bytes), least, 0.125, 1'b1);
+endtask

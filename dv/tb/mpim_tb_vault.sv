@@ -134,12 +134,19 @@ module mpim_tb_vault
     records_seen[seq] = data;
   endfunction
 
+  // requests on sectors that a test holds are not due, and hold the rest of their id
+  function automatic bit held(logic [39:0] addr, bit is_response);
+    if (is_response) return mpim_tb.vault_hold_response_sector.exists(addr[39:8]);
+    return mpim_tb.vault_hold_read_sector.exists(addr[39:8]);
+  endfunction
+
   // first request of its id that is due
-  function automatic int pick(ref request_t queue[$]);
+  function automatic int pick(ref request_t queue[$], input bit is_response = 1'b0);
     int candidates[$];
     bit [63:0] busy_ids = '0;
     foreach (queue[i]) begin
-      if (!busy_ids[queue[i].id] && queue[i].due <= now) candidates.push_back(i);
+      if (!busy_ids[queue[i].id] && queue[i].due <= now && !held(queue[i].addr, is_response))
+        candidates.push_back(i);
       busy_ids[queue[i].id] = 1'b1;
     end
     if (candidates.size() == 0) return -1;
@@ -248,10 +255,12 @@ module mpim_tb_vault
       // an engine that holds rready low until its writes drain
       read_held_cycles = read_held ? read_held_cycles + 1 : 0;
       if (read_held) begin
-        wready <= read_held_cycles > ReadHoldLimit && writes.size() > 0;
+        wready <= read_held_cycles > ReadHoldLimit && writes.size() > 0 &&
+            !mpim_tb.vault_hold_wready[port_index_i];
       end else begin
         automatic int selected = vault_hold_reads || stall() ? -1 : pick(reads);
-        automatic bit write_wanted = writes.size() > 0 && !stall();
+        automatic bit write_wanted = writes.size() > 0 && !stall() &&
+            !mpim_tb.vault_hold_wready[port_index_i];
         if (selected >= 0 && write_wanted && $urandom % 2 == 0) selected = -1;
         read_selected = selected;
         if (selected >= 0) begin
@@ -269,7 +278,7 @@ module mpim_tb_vault
       end
 
       if (!response_held) begin
-        automatic int selected = stall() ? -1 : pick(responses);
+        automatic int selected = stall() ? -1 : pick(responses, 1'b1);
         response_selected = selected;
         if (selected >= 0) begin
           bvalid <= 1'b1;
