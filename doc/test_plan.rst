@@ -52,8 +52,9 @@ These checks run in every top-level test.
        reset, valid held with a stable payload until ready on host B and R
        and vault AW, W and AR, every vault R burst matches an outstanding AR
        of its ID with the right length, at most 32 reads outstanding per
-       port, no engine tag reused, and no B without an outstanding AW of its
-       ID
+       port, no engine tag reused, no B without an outstanding AW of its
+       ID, no host AW accepted without a W beat, and no host R beat of
+       another ID inside an open read burst
    * - APB
      - Every PSLVERR and every read value that the model predicts, including
        ENGINE_READ_TAGS and its range check
@@ -191,6 +192,54 @@ Design review cases
      - A read error on a command already cancelled raises no second fault, and three commands writing one sector
      - ``cancelled_read_error``, ``same_sector_writes``
 
+Ordering at the ports
+---------------------
+
+These tests hold vault traffic of chosen sectors or ports (B responses,
+WREADY or read data) for a fixed number of cycles, so that the case under
+test lasts long enough to be seen at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Case
+     - What the test does
+     - Test
+   * - forwarding behind held writes
+     - A producer of 4 KiB (COPY, then a lane operation) whose destination
+       B responses are held for 3,000 cycles, read whole by a younger COPY
+       and as source B of a younger lane operation, both writing elsewhere.
+       A third round holds WREADY on the one port of a single-sector
+       producer while the readers write on another port. The image and
+       records must match the model. The test reports, without asserting
+       it, how many reader sectors the vault saw read (during the hold and
+       in all), whether the readers' first writes left before the release,
+       and prints ``MEASURE forwarded_sectors``, the reader sectors that no
+       vault read served
+     - ``forward_hold``
+   * - read error after a possible forward
+     - A 4 KiB COPY whose source sector 12 carries a read error, held for
+       2,500 cycles, so that its other sectors can reach a younger COPY and
+       a younger lane operation that read its destination. The producer gets
+       READ_ERROR, the readers and an independent COPY are CANCELLED, a
+       command accepted after HALT_CLEAR reads the untouched destination, and
+       no engine write to the producer's or any cancelled command's
+       destination may reach the vault. Run on three latency ranges with a
+       reset between them, with identical records and image
+     - ``forward_error``
+   * - accesses behind a waiting host write
+     - A 4 KiB COPY whose first source sector is held for 4,000 cycles, a
+       host write to its destination, then four host writes and four host
+       reads of other ranges and a descriptor touching nothing pending, on
+       IDs of their own. The same accesses run first without the waiting
+       write. Each must finish, and the later command must issue its first
+       read, within 2,000 cycles of its time without the waiting write,
+       which separates an access that passed (tens to hundreds of cycles)
+       from one held until the release. The waiting write must not complete
+       before the release
+     - ``host_wait_disjoint``
+
 Random tests
 ------------
 
@@ -236,6 +285,32 @@ fails when the figure misses the limit of ``interface.rst``.
        64-B or 256-B host reads and writes. Each port must also carry at
        least one engine beat in four cycles, or the test fails
      - ``target_host_share``, with ``+HOST_256``
+   * - host read latency phases
+     - For 64-B reads only, the cycles from host AR accept to ARVALID of the
+       piece, from ARVALID to its accept, and from the first vault R beat to
+       the first host R beat less host beats of other bursts sent in between,
+       idle, under 24 queued 16 KiB adds, behind a held read and behind
+       eight reads of other IDs. Each phase prints ``MEASURE
+       host_latency_<phase>`` with the mean and largest of each part, and
+       the largest sum is checked against the added-latency limit
+     - ``host_latency_phases``
+   * - host share on few ports
+     - As ``target_host_share``, with host accesses aimed at two ports and
+       offered at about 0.4 beats per cycle per port, and at least 1/8 on
+       each of them
+     - ``target_host_share_ports``, with ``+HOST_256``
+
+A vault port moves one 32-byte beat per cycle, reads and writes together.
+The host-share target gives host pieces one beat in eight of a port while
+they wait, so it can be checked only where the host offers a port more
+than 4 bytes per cycle. The host port moves at most 64 bytes per cycle in
+each direction, which spread over 32 ports is exactly 4 bytes per cycle of
+reads and 4 of writes per port, and pass-through reads are also limited by
+the return slots (about 11 bytes per cycle in all for 64-B reads at 100 to
+250 cycles of latency). ``target_host_share`` spreads its accesses over
+eight ports, where writes alone can offer a port 8 bytes per cycle.
+``target_host_share_ports`` aims them at two ports, so that only the port's
+own arbitration can hold the host below one eighth.
 
 Two measurements have no specified limit and assert correctness only.
 ``passthrough`` prints ``MEASURE passthrough_64`` and
