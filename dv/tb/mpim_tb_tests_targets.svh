@@ -532,19 +532,19 @@ task automatic test_host_latency_phases();
   report_target("host_read_added_cycles_64", real'(most), 4.0, 1'b0);
 endtask
 
-// host share on a few ports, so the host port's width is not the limit. Each access goes to
-// one of two ports, and about 0.4 host beats per cycle are offered to each, above the one in
-// eight that the target guarantees, while the copy stream keeps every port busy.
+// host share on a few ports, so the host port's width is not the limit. Reads and writes are
+// queued independently, each to one of two ports, offering each port about 0.4 host beats per
+// cycle, above the one in eight that the target guarantees, while the copy stream keeps every
+// port busy.
 task automatic test_target_host_share_ports();
   int unsigned bytes = $test$plusargs("HOST_256") ? 256 : 64;
   int unsigned target_ports[2] = '{1 % NumPorts, (NumPorts / 2 + 1) % NumPorts};
   int unsigned window = 3000;
-  int unsigned per_mille = bytes == 64 ? 400 : 100;
+  int unsigned per_mille = bytes == 64 ? 200 : 50;
   longint unsigned offered[NumPorts];
   longint unsigned start;
   logic [39:0] next_write = HostBase + 40'h100_0000;
   bit window_done = 1'b0;
-  bit read_next = 1'b0;
   real least = 1.0;
   vault_latency_min = 100;
   vault_latency_max = 250;
@@ -561,19 +561,20 @@ task automatic test_target_host_share_ports();
       measure_on = 1'b1;
       start = cycle;
       while (cycle < start + window) begin
-        if ($urandom % 1000 < per_mille && host.read_queue.size() < 16 &&
-            host.write_queue.size() < 16) begin
+        for (int write = 0; write < 2; write++) begin
           int unsigned port = target_ports[$urandom%2];
           logic [39:0] offset = 40'(port * 256 + (bytes == 64 ? 64 * ($urandom % 4) : 0));
-          offered[port] += bytes / 32;
-          if (read_next) begin
+          if ($urandom % 1000 >= per_mille) continue;
+          if (write == 0 && host.read_queue.size() < 16) begin
             void'(host.read(HostBase + 40'(256 * NumPorts * ($urandom % 8)) + offset, bytes / 64,
                             8'($urandom % 8)));
-          end else begin
+            offered[port] += bytes / 32;
+          end
+          if (write == 1 && host.write_queue.size() < 16) begin
             host_write_beats(next_write + offset, bytes / 64, 8'(8 + $urandom % 8));
             next_write += 40'(256 * NumPorts);
+            offered[port] += bytes / 32;
           end
-          read_next = !read_next;
         end
         @(posedge clk_i);
       end
