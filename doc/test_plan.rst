@@ -295,9 +295,10 @@ fails when the figure misses the limit of ``interface.rst``.
        the largest sum is checked against the added-latency limit
      - ``host_latency_phases``
    * - host share on few ports
-     - As ``target_host_share``, with host accesses aimed at two ports and
-       offered at about 0.4 beats per cycle per port, and at least 1/8 on
-       each of them
+     - As ``target_host_share``, with host reads and writes aimed at two
+       ports and queued independently at up to 0.4 beats per cycle per port
+       while fewer than 16 of each wait. The test prints the beats offered
+       to each port, and each must get at least 1/8
      - ``target_host_share_ports``, with ``+HOST_256``
 
 A vault port moves one 32-byte beat per cycle, reads and writes together.

@@ -63,7 +63,7 @@ function automatic void hold_responses(logic [39:0] addr, int unsigned sectors, 
 endfunction
 
 // a producer whose destination writes are held at the vault, and two younger readers of it.
-// Rounds 0 and 1 hold the B responses of the producer's destination sectors, round 2 holds
+// rounds 0 and 1 hold the B responses of the producer's destination sectors, round 2 holds
 // WREADY on the one port of a single-sector producer while the readers write elsewhere.
 localparam int unsigned ForwardHoldCycles = 3000;
 
@@ -218,7 +218,7 @@ task automatic test_forward_error();
 endtask
 
 // accesses that meet nothing pending, behind a host write waiting on a command's destination.
-// The command's first source sector is held at the vault for WaitHoldCycles, so the waiting
+// the command's first source sector is held at the vault for WaitHoldCycles, so the waiting
 // write stays held at least that long. A later access passes when it finishes within half of
 // that time of the same access without the waiting write, a margin far above the latency
 // spread of either run.

@@ -532,10 +532,9 @@ task automatic test_host_latency_phases();
   report_target("host_read_added_cycles_64", real'(most), 4.0, 1'b0);
 endtask
 
-// host share on a few ports, so the host port's width is not the limit. Reads and writes are
-// queued independently, each to one of two ports, offering each port about 0.4 host beats per
-// cycle, above the one in eight that the target guarantees, while the copy stream keeps every
-// port busy.
+// host share on two ports, so that the host port's width is not the limit. reads and writes
+// are queued independently at up to 0.4 host beats per cycle per port, well above the one in
+// eight that the target guarantees, while the copy stream keeps every port busy
 task automatic test_target_host_share_ports();
   int unsigned bytes = $test$plusargs("HOST_256") ? 256 : 64;
   int unsigned target_ports[2] = '{1 % NumPorts, (NumPorts / 2 + 1) % NumPorts};
