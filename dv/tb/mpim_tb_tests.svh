@@ -744,6 +744,7 @@ endtask
 `include "mpim_tb_tests_corner.svh"
 `include "mpim_tb_tests_review.svh"
 `include "mpim_tb_tests_targets.svh"
+`include "mpim_tb_tests_order.svh"
 `include "mpim_tb_tests_random.svh"
 `include "mpim_tb_tests_regs.svh"
 
@@ -816,6 +817,11 @@ bit test_found;
 `MPIM_TB_TEST(irq_status)
 `MPIM_TB_TEST(host_write_share)
 `MPIM_TB_TEST(first_read_latency)
+`MPIM_TB_TEST(forward_hold)
+`MPIM_TB_TEST(forward_error)
+`MPIM_TB_TEST(host_wait_disjoint)
+`MPIM_TB_TEST(host_latency_phases)
+`MPIM_TB_TEST(target_host_share_ports)
 
 task automatic run_test();
   string reason;
