@@ -68,6 +68,9 @@ module mpim_host_rbuf
   slot_t [Slots-1:0] slot_next_q;
   logic [Slots-1:0] slot_next_valid_q;
   logic [Slots-1:0][PortW-1:0] slot_port_q;
+  logic [Slots-1:0] slot_lead_q;
+  burst_t [Slots-1:0] slot_burst_q;
+  logic [Slots-1:0] lead_ready_q;
 
   // burst table
   logic [Bursts-1:0] burst_err_q;
@@ -134,6 +137,15 @@ module mpim_host_rbuf
   burst_t pick_idx;
   logic pick_take;
   logic [Bursts-1:0] tgt_burst_mask;
+
+  // first beat of a burst arriving while the target is free to move
+  logic [NumPorts-1:0] arrive_port;
+  logic arrive_any;
+  logic [PortW-1:0] arrive_idx;
+  slot_t arrive_slot;
+  burst_t arrive_burst;
+  logic tgt_movable;
+  logic retarget;
 
   logic tgt_valid_d;
   logic tgt_started_d;
@@ -347,6 +359,34 @@ module mpim_host_rbuf
 
   assign pick_idx = ready_any ? ready_idx : wait_idx;
 
+  // a lead slot is ready to take the target once its burst heads its id, one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_ready_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        lead_ready_q[slot] <= slot_lead_q[slot] && !slot_free_q[slot] &&
+            burst_head[slot_burst_q[slot]];
+      end
+    end
+  end
+
+  always_comb begin
+    arrive_any = 1'b0;
+    arrive_idx = '0;
+    for (int port = NumPorts - 1; port >= 0; port--) begin
+      arrive_port[port] = vp_host_r_valid_i[port] && lead_ready_q[in_slot[port]] &&
+          (slot_count_q[in_slot[port]] == '0) && (in_slot[port] != tgt_slot_q);
+      if (arrive_port[port]) begin
+        arrive_any = 1'b1;
+        arrive_idx = PortW'(port);
+      end
+    end
+  end
+
+  assign arrive_slot  = in_slot[arrive_idx];
+  assign arrive_burst = slot_burst_q[arrive_slot];
+
   // launch from the registered target
   assign tgt_low_bank = {tgt_slot_q[0], 1'b0};
   assign tgt_high_bank = {tgt_slot_q[0], 1'b1};
@@ -388,6 +428,7 @@ module mpim_host_rbuf
     tgt_err_d = tgt_err_q;
     tgt_id_d = tgt_id_q;
     pick_take = 1'b0;
+    retarget = 1'b0;
     if (launch && (tgt_left_q != '0)) begin
       tgt_started_d = 1'b1;
       tgt_left_d = tgt_left_q - 1'b1;
@@ -397,6 +438,17 @@ module mpim_host_rbuf
       end else begin
         tgt_beat_d = tgt_beat_q + 1'b1;
       end
+    end else if (tgt_movable && !ready_any && arrive_any) begin
+      // cut through a burst whose first beat arrives now rather than wait on an idle target
+      retarget = 1'b1;
+      tgt_valid_d = 1'b1;
+      tgt_started_d = 1'b0;
+      tgt_burst_d = arrive_burst;
+      tgt_slot_d = arrive_slot;
+      tgt_beat_d = '0;
+      tgt_left_d = burst_beats_m1_q[arrive_burst];
+      tgt_err_d = 1'b0;
+      tgt_id_d = burst_id[arrive_burst];
     end else if ((launch || !tgt_valid_q) ? (ready_any || wait_any) :
                  (!tgt_started_q && ready_any)) begin
       pick_take = 1'b1;
@@ -412,8 +464,17 @@ module mpim_host_rbuf
       tgt_valid_d   = 1'b0;
       tgt_started_d = 1'b0;
     end
-    tgt_port_d = (issue_i && (issue_slot_i == tgt_slot_d)) ? issue_port_i : slot_port_q[tgt_slot_d];
+    if (retarget) begin
+      tgt_port_d = arrive_idx;
+    end else if (issue_i && (issue_slot_i == tgt_slot_d)) begin
+      tgt_port_d = issue_port_i;
+    end else begin
+      tgt_port_d = slot_port_q[tgt_slot_d];
+    end
   end
+
+  assign tgt_movable = launch ? (tgt_left_q == '0) :
+      (!tgt_valid_q || (!tgt_started_q && !tgt_in_match));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -439,7 +500,12 @@ module mpim_host_rbuf
   assign low_capture = tgt_in_match && (tgt_count == BeatCntW'({tgt_beat_q, 1'b0}));
 
   always_ff @(posedge clk_i) begin
-    if (low_capture) begin
+    if (retarget) begin
+      low_q <= vp_host_r_i[arrive_idx].data;
+      low_err_q <= vp_host_r_i[arrive_idx].err;
+      low_slot_q <= arrive_slot;
+      low_beat_q <= '0;
+    end else if (low_capture) begin
       low_q <= tgt_in.data;
       low_err_q <= tgt_in.err;
       low_slot_q <= tgt_slot_q;
@@ -450,8 +516,8 @@ module mpim_host_rbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       low_valid_q <= 1'b0;
-    end else if (low_capture || launch) begin
-      low_valid_q <= low_capture;
+    end else if (retarget || low_capture || launch) begin
+      low_valid_q <= retarget || low_capture;
     end
   end
 
@@ -481,12 +547,14 @@ module mpim_host_rbuf
       slot_avail_q <= (SlotW + 1)'(Slots);
       slot_count_q <= '0;
       slot_next_valid_q <= '0;
+      slot_lead_q <= '0;
     end else begin
       slot_avail_q <= slot_avail_q - (reserve_i ? reserve_count_i : '0) + (SlotW + 1)'(launch_free);
       for (int slot = 0; slot < Slots; slot++) begin
         if (issue_i && (issue_slot_i == SlotW'(slot))) begin
           slot_free_q[slot] <= 1'b0;
           slot_next_valid_q[slot] <= 1'b0;
+          slot_lead_q[slot] <= !issue_link_i;
         end else if (launch_free && (tgt_slot_q == SlotW'(slot))) begin
           slot_free_q[slot] <= 1'b1;
         end else if (issue_i && issue_link_i && (issue_prev_slot_i == SlotW'(slot))) begin
@@ -508,6 +576,9 @@ module mpim_host_rbuf
     end
     if (issue_i && issue_link_i) begin
       slot_next_q[issue_prev_slot_i] <= issue_slot_i;
+    end
+    if (burst_start_i) begin
+      slot_burst_q[burst_start_slot_i] <= burst_start_idx_i;
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (wr_valid[bank]) begin
