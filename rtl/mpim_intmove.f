@@ -2,10 +2,13 @@ rtl/mpim_pkg.sv
 rtl/mpim_fifo.sv
 rtl/mpim_rr_arb.sv
 rtl/mpim_ram_1rw.sv
+rtl/mpim_host_pkg.sv
 rtl/mpim_host_order.sv
 rtl/mpim_host_accept.sv
 rtl/mpim_host_hazard.sv
 rtl/mpim_host_rbuf.sv
+rtl/mpim_host_read.sv
+rtl/mpim_host_write.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv
 rtl/mpim_seq_accept.sv

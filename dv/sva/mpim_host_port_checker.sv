@@ -327,4 +327,25 @@ bind mpim_host_port mpim_host_port_checker #(
   .ReadBursts(ReadBursts),
   .QueueDepth(QueueDepth),
   .HoldEntries(HoldEntries)
-) u_checker (.*);
+) u_checker (
+  .*,
+  .rhaz_valid_q(u_read.rhaz_valid_q),
+  .rhaz_blocked_q(u_read.rhaz_blocked_q),
+  .rhaz_wait_dst_q(u_read.rhaz_wait_dst_q),
+  .rhaz_wait_write_q(u_read.rhaz_wait_write_q),
+  .rhaz_fire(u_read.rhaz_fire),
+  .rhaz_to_hold(u_read.rhaz_to_hold),
+  .hold_release(u_read.hold_release),
+  .hold_release_idx(u_read.hold_release_idx),
+  .hold_valid_q(u_read.hold_valid_q),
+  .hold_ready_q(u_read.hold_ready_q),
+  .hold_wait_dst_q(u_read.hold_wait_dst_q),
+  .hold_wait_write_q(u_read.hold_wait_write_q),
+  .whaz_valid_q(u_write.whaz_valid_q),
+  .whaz_blocked_q(u_write.whaz_blocked_q),
+  .whaz_fire(u_write.whaz_fire),
+  .whaz_wait_dst_q(u_write.whaz_wait_dst_q),
+  .whaz_wait_src_q(u_write.whaz_wait_src_q),
+  .whaz_wait_read_q(u_write.whaz_wait_read_q),
+  .whaz_wait_write_q(u_write.whaz_wait_write_q)
+);

@@ -1,0 +1,374 @@
+module mpim_host_read
+  import mpim_pkg::*;
+  import mpim_host_pkg::*;
+#(
+  parameter int unsigned NumPorts = DefNumPorts,
+  parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
+  parameter int unsigned ReturnSlots = 32,
+  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned WriteBursts = 16,
+  parameter int unsigned QueueDepth = DefQueueDepth,
+  parameter int unsigned HoldEntries = 4,
+  localparam int unsigned PortW = $clog2(NumPorts),
+  localparam int unsigned SlotW = $clog2(ReturnSlots),
+  localparam int unsigned ReadIdxW = $clog2(ReadBursts),
+  localparam int unsigned AheadW = 2
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // host ar
+  input  host_ax_t host_ar_i,
+  input  logic     host_ar_valid_i,
+  output logic     host_ar_ready_o,
+
+  // accepted read, for the burst table and the host ranges
+  input  logic                burst_free_i,
+  input  logic [ReadIdxW-1:0] burst_idx_i,
+  output logic                accept_o,
+  output logic                accept_pass_o,
+  output logic [       3:0] accept_first_o,
+  output logic [       3:0] accept_last_o,
+
+  // ordering against descriptors and writes accepted around it
+  input logic                   desc_accept_i,
+  input logic                   desc_resolve_i,
+  input logic [ QueueDepth-1:0] desc_entry_mask_i,
+  input logic [WriteBursts-1:0] write_new_i,
+  input logic [ QueueDepth-1:0] cmd_occupied_i,
+  input logic [ QueueDepth-1:0] cmd_dst_live_i,
+  input logic [WriteBursts-1:0] write_active_i,
+
+  // hazard check of the accept head
+  output page_t                   check_page_o,
+  output logic [             3:0] check_first_o,
+  output logic [             3:0] check_last_o,
+  output logic [  QueueDepth-1:0] check_cmds_o,
+  output logic [ WriteBursts-1:0] check_writes_o,
+  input  logic [  QueueDepth-1:0] wait_dst_i,
+  input  logic [ WriteBursts-1:0] wait_write_i,
+  output logic                    pop_pass_o,
+
+  // return slots
+  input  logic [ReturnSlots-1:0] slot_free_i,
+  input  logic [      SlotW:0] slot_avail_i,
+  output logic [      SlotW:0] reserve_count_o,
+  output logic                 issue_o,
+  output logic [  SlotW-1:0] issue_slot_o,
+  output logic [  PortW-1:0] issue_port_o,
+  output logic [        1:0] issue_beats_m1_o,
+  output logic               issue_first_o,
+  output logic [  SlotW-1:0] issue_prev_slot_o,
+  output logic [ReadIdxW-1:0] issue_burst_o,
+
+  // sector pieces to the vault ports
+  output logic       [NumPorts-1:0] host_vp_ar_valid_o,
+  output piece_req_t [NumPorts-1:0] host_vp_ar_o,
+  input  logic       [NumPorts-1:0] vp_host_ar_ready_i,
+
+  // activity
+  output logic hold_new_o,
+  output logic held_o
+);
+
+  localparam int unsigned HoldIdxW = $clog2(HoldEntries);
+  localparam int unsigned ReadMaskW = QueueDepth + WriteBursts;
+
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [ReadIdxW-1:0] read_idx_t;
+  typedef logic [AheadW-1:0] ahead_t;
+
+  typedef struct packed {
+    host_ax_t ax;
+    logic pass;
+    read_idx_t burst;
+    logic [3:0] first;
+    logic [3:0] last;
+  } read_accept_t;
+
+  function automatic slot_t lowest_slot(logic [ReturnSlots-1:0] free);
+    slot_t slot;
+    slot = '0;
+    for (int idx = ReturnSlots - 1; idx >= 0; idx--) begin
+      if (free[idx]) begin
+        slot = SlotW'(idx);
+      end
+    end
+    return slot;
+  endfunction
+
+  // read accept
+  logic ar_legal;
+  logic ar_pass;
+  logic ar_take;
+  read_accept_t ar_push_data;
+  logic [ReadMaskW-1:0] ar_push_mask;
+  ahead_t ar_push_ahead;
+  logic ar_push_ready;
+  ahead_t desc_pipe_q;
+  logic racc_valid;
+  read_accept_t racc;
+  logic [ReadMaskW-1:0] racc_mask;
+  ahead_t racc_ahead;
+  logic racc_pop;
+  logic racc_pop_pass;
+  logic [SlotW:0] racc_pieces;
+  /* verilator lint_off UNUSED */
+  // the accept stage is sized by its own ready
+  logic [1:0] racc_count;
+  /* verilator lint_on UNUSED */
+
+  // read issue stage
+  logic rhaz_valid_q;
+  logic rhaz_blocked_q;
+  logic rhaz_fresh_q;
+  beat_addr_t rhaz_addr_q;
+  beats_t rhaz_left_q;
+  read_idx_t rhaz_burst_q;
+  slot_t rhaz_slot_q;
+  slot_t rhaz_prev_q;
+  logic rhaz_first_q;
+  logic [QueueDepth-1:0] rhaz_wait_dst_q;
+  logic [WriteBursts-1:0] rhaz_wait_write_q;
+  logic [QueueDepth-1:0] rhaz_wait_dst_d;
+  logic [WriteBursts-1:0] rhaz_wait_write_d;
+  logic [2:0] rhaz_beats;
+  logic [PortW-1:0] rhaz_port;
+  logic rhaz_fire;
+  logic rhaz_done;
+  logic rhaz_free;
+  logic rhaz_to_hold;
+  logic [ReturnSlots-1:0] slot_claimed;
+  slot_t slot_pick;
+
+  // read hold table
+  logic [HoldEntries-1:0] hold_valid_q;
+  logic [HoldEntries-1:0] hold_ready_q;
+  beat_addr_t [HoldEntries-1:0] hold_addr_q;
+  beats_t [HoldEntries-1:0] hold_left_q;
+  read_idx_t [HoldEntries-1:0] hold_burst_q;
+  logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_q;
+  logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q;
+  logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_d;
+  logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_d;
+  logic hold_free_any;
+  logic [HoldIdxW-1:0] hold_free_idx;
+  logic hold_release;
+  logic [HoldIdxW-1:0] hold_release_idx;
+
+  assign ar_legal = burst_legal(
+      host_ar_i.addr[11:0], host_ar_i.len, host_ar_i.size, host_ar_i.burst
+  );
+  assign ar_pass = ar_legal && (host_ar_i.addr[AddrW-1:12] != ApertureBase[AddrW-1:12]);
+  assign ar_take = rst_ni && host_ar_valid_i && ar_push_ready && burst_free_i;
+  assign host_ar_ready_o = rst_ni && ar_push_ready && burst_free_i;
+  assign accept_o = ar_take;
+  assign accept_pass_o = ar_pass;
+  assign accept_first_o = ar_push_data.first;
+  assign accept_last_o = ar_push_data.last;
+
+  // a read is ordered after every descriptor accepted before it, and an aw in
+  // the same cycle goes first
+  assign ar_push_ahead = desc_pipe_q + ahead_t'(desc_accept_i) - ahead_t'(desc_resolve_i);
+  assign ar_push_mask = {cmd_occupied_i | desc_entry_mask_i, write_active_i | write_new_i};
+  assign ar_push_data = '{
+          ax: host_ar_i,
+          pass: ar_pass,
+          burst: burst_idx_i,
+          first: host_ar_i.addr[11:8],
+          last: last_sector(host_ar_i.addr[11:6], host_ar_i.len[5:0])
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_pipe_q <= '0;
+    end else begin
+      desc_pipe_q <= ar_push_ahead;
+    end
+  end
+
+  mpim_host_accept #(
+    .data_t(read_accept_t),
+    .MaskW (ReadMaskW),
+    .AheadW(AheadW)
+  ) u_read_accept (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(ar_take),
+    .push_data_i(ar_push_data),
+    .push_mask_i(ar_push_mask),
+    .push_ahead_i(ar_push_ahead),
+    .push_ready_o(ar_push_ready),
+    .pop_valid_o(racc_valid),
+    .pop_data_o(racc),
+    .pop_mask_o(racc_mask),
+    .pop_ahead_o(racc_ahead),
+    .pop_ready_i(racc_pop),
+    .mask_clear_i({~cmd_occupied_i, ~write_active_i}),
+    .ahead_mask_set_i({desc_entry_mask_i, WriteBursts'(0)}),
+    .ahead_dec_i(desc_resolve_i),
+    .count_o(racc_count)
+  );
+
+  // hazard check of the head
+  assign check_page_o = page_t'(racc.ax.addr[AddrW-1:12]);
+  assign check_first_o = racc.first;
+  assign check_last_o = racc.last;
+  assign check_cmds_o = racc_mask[ReadMaskW-1:WriteBursts];
+  assign check_writes_o = racc_mask[WriteBursts-1:0];
+
+  // return space for every piece is reserved here, in arrival order, so that a
+  // held read never waits for slots taken by later reads
+  assign racc_pieces = (SlotW + 1)'((7'(racc.ax.addr[7:6]) + 7'(racc.ax.len[5:0])) >> 2) + 1'b1;
+  assign racc_pop_pass = racc_valid && racc.pass && (racc_ahead == '0) && rhaz_free &&
+      !hold_release && (slot_avail_i >= racc_pieces);
+  assign racc_pop = racc_pop_pass || (racc_valid && !racc.pass);
+  assign pop_pass_o = racc_pop_pass;
+  assign reserve_count_o = racc_pieces;
+
+  // read issue, a blocked read moves to the hold table
+  assign rhaz_beats = piece_beats(rhaz_addr_q[1:0], rhaz_left_q);
+  assign rhaz_port = rhaz_addr_q[2+:PortW];
+  assign rhaz_fire = rhaz_valid_q && !rhaz_blocked_q && vp_host_ar_ready_i[rhaz_port];
+  assign rhaz_done = rhaz_fire && (rhaz_left_q == BeatsW'(rhaz_beats));
+  assign rhaz_to_hold = rhaz_valid_q && rhaz_blocked_q && hold_free_any;
+  assign rhaz_free = !rhaz_valid_q || rhaz_done || rhaz_to_hold;
+  assign hold_release = rhaz_free && (hold_valid_q & hold_ready_q) != '0;
+
+  // the slot of the next piece is picked one cycle ahead so that ar stays stable
+  assign slot_claimed = rhaz_fire ? (ReturnSlots'(1) << rhaz_slot_q) : '0;
+  assign slot_pick = lowest_slot(slot_free_i & ~slot_claimed);
+
+  always_comb begin
+    if (racc_pop_pass) begin
+      rhaz_wait_dst_d   = wait_dst_i;
+      rhaz_wait_write_d = wait_write_i;
+    end else if (hold_release) begin
+      rhaz_wait_dst_d   = '0;
+      rhaz_wait_write_d = '0;
+    end else begin
+      rhaz_wait_dst_d   = rhaz_wait_dst_q & cmd_dst_live_i;
+      rhaz_wait_write_d = rhaz_wait_write_q & write_active_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rhaz_valid_q <= 1'b0;
+      rhaz_blocked_q <= 1'b0;
+      rhaz_fresh_q <= 1'b0;
+      rhaz_wait_dst_q <= '0;
+      rhaz_wait_write_q <= '0;
+    end else begin
+      if (racc_pop_pass || hold_release) begin
+        rhaz_valid_q <= 1'b1;
+      end else if (rhaz_done || rhaz_to_hold) begin
+        rhaz_valid_q <= 1'b0;
+      end
+      rhaz_fresh_q <= racc_pop_pass;
+      rhaz_wait_dst_q <= rhaz_wait_dst_d;
+      rhaz_wait_write_q <= rhaz_wait_write_d;
+      rhaz_blocked_q <= (rhaz_wait_dst_d != '0) || (rhaz_wait_write_d != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (racc_pop_pass) begin
+      rhaz_addr_q  <= racc.ax.addr[AddrW-1:6];
+      rhaz_left_q  <= BeatsW'(racc.ax.len[5:0]) + 1'b1;
+      rhaz_burst_q <= racc.burst;
+      rhaz_slot_q  <= slot_pick;
+      rhaz_first_q <= 1'b1;
+    end else if (hold_release) begin
+      rhaz_addr_q  <= hold_addr_q[hold_release_idx];
+      rhaz_left_q  <= hold_left_q[hold_release_idx];
+      rhaz_burst_q <= hold_burst_q[hold_release_idx];
+      rhaz_slot_q  <= slot_pick;
+      rhaz_first_q <= 1'b1;
+    end else if (rhaz_fire) begin
+      rhaz_addr_q  <= next_sector(rhaz_addr_q[BeatAddrW-1:2]);
+      rhaz_left_q  <= rhaz_left_q - BeatsW'(rhaz_beats);
+      rhaz_slot_q  <= slot_pick;
+      rhaz_prev_q  <= rhaz_slot_q;
+      rhaz_first_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      host_vp_ar_valid_o[port] = rhaz_valid_q && !rhaz_blocked_q && (rhaz_port == PortW'(port));
+      host_vp_ar_o[port] = '{
+          piece: HostPieceW'(rhaz_slot_q),
+          addr: {rhaz_addr_q, 6'd0},
+          len: {rhaz_beats[1:0] - 2'd1, 1'b1}
+      };
+    end
+  end
+
+  // hold table of reads
+  always_comb begin
+    hold_free_any = 1'b0;
+    hold_free_idx = '0;
+    hold_release_idx = '0;
+    for (int entry = HoldEntries - 1; entry >= 0; entry--) begin
+      if (!hold_valid_q[entry]) begin
+        hold_free_any = 1'b1;
+        hold_free_idx = HoldIdxW'(entry);
+      end
+      if (hold_valid_q[entry] && hold_ready_q[entry]) begin
+        hold_release_idx = HoldIdxW'(entry);
+      end
+    end
+    for (int entry = 0; entry < HoldEntries; entry++) begin
+      if (rhaz_to_hold && (hold_free_idx == HoldIdxW'(entry))) begin
+        hold_wait_dst_d[entry]   = rhaz_wait_dst_q & cmd_dst_live_i;
+        hold_wait_write_d[entry] = rhaz_wait_write_q & write_active_i;
+      end else begin
+        hold_wait_dst_d[entry]   = hold_wait_dst_q[entry] & cmd_dst_live_i;
+        hold_wait_write_d[entry] = hold_wait_write_q[entry] & write_active_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+      hold_ready_q <= '0;
+      hold_wait_dst_q <= '0;
+      hold_wait_write_q <= '0;
+    end else begin
+      hold_wait_dst_q   <= hold_wait_dst_d;
+      hold_wait_write_q <= hold_wait_write_d;
+      for (int entry = 0; entry < HoldEntries; entry++) begin
+        hold_ready_q[entry] <= (hold_wait_dst_d[entry] == '0) && (hold_wait_write_d[entry] == '0);
+        if (rhaz_to_hold && (hold_free_idx == HoldIdxW'(entry))) begin
+          hold_valid_q[entry] <= 1'b1;
+        end else if (hold_release && (hold_release_idx == HoldIdxW'(entry))) begin
+          hold_valid_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rhaz_to_hold) begin
+      hold_addr_q[hold_free_idx]  <= rhaz_addr_q;
+      hold_left_q[hold_free_idx]  <= rhaz_left_q;
+      hold_burst_q[hold_free_idx] <= rhaz_burst_q;
+    end
+  end
+
+  // return slot of each piece
+  assign issue_o = rhaz_fire;
+  assign issue_slot_o = rhaz_slot_q;
+  assign issue_port_o = rhaz_port;
+  assign issue_beats_m1_o = rhaz_beats[1:0] - 2'd1;
+  assign issue_first_o = rhaz_first_q;
+  assign issue_prev_slot_o = rhaz_prev_q;
+  assign issue_burst_o = rhaz_burst_q;
+
+  // activity
+  assign hold_new_o = rhaz_valid_q && rhaz_fresh_q && rhaz_blocked_q;
+  assign held_o = (rhaz_valid_q && rhaz_blocked_q) || (hold_valid_q != '0);
+
+endmodule

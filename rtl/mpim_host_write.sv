@@ -1,0 +1,619 @@
+module mpim_host_write
+  import mpim_pkg::*;
+  import mpim_host_pkg::*;
+#(
+  parameter int unsigned NumPorts = DefNumPorts,
+  parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
+  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned WriteBursts = 16,
+  parameter int unsigned WriteBufferBeats = 8,
+  parameter int unsigned QueueDepth = DefQueueDepth,
+  localparam int unsigned WriteIdxW = $clog2(WriteBursts)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // host aw, w and b
+  input  host_ax_t host_aw_i,
+  input  logic     host_aw_valid_i,
+  output logic     host_aw_ready_o,
+  input  host_w_t  host_w_i,
+  input  logic     host_w_valid_i,
+  output logic     host_w_ready_o,
+  output host_b_t  host_b_o,
+  output logic     host_b_valid_o,
+  input  logic     host_b_ready_i,
+
+  // descriptors to the sequencer
+  output logic        host_seq_desc_valid_o,
+  output descriptor_t host_seq_desc_o,
+  input  logic        seq_host_desc_ready_i,
+  output logic        desc_accept_o,
+  output logic        desc_resolve_o,
+  output logic [ ReadBursts-1:0] desc_reads_o,
+  output logic [WriteBursts-1:0] desc_writes_o,
+
+  // accepted pass-through write, for the host ranges
+  output logic                 accept_o,
+  output logic [WriteIdxW-1:0] accept_idx_o,
+  output logic [          3:0] accept_first_o,
+  output logic [          3:0] accept_last_o,
+  output logic [WriteBursts-1:0] acked_o,
+
+  // hazard check of the accept head
+  input  logic [ QueueDepth-1:0] cmd_dst_live_i,
+  input  logic [ QueueDepth-1:0] cmd_src_live_i,
+  input  logic [ ReadBursts-1:0] read_active_i,
+  input  logic [WriteBursts-1:0] write_active_i,
+  output page_t                  check_page_o,
+  output logic [            3:0] check_first_o,
+  output logic [            3:0] check_last_o,
+  output logic [ ReadBursts-1:0] check_reads_o,
+  output logic [WriteBursts-1:0] check_writes_o,
+  input  logic [ QueueDepth-1:0] wait_dst_i,
+  input  logic [ QueueDepth-1:0] wait_src_i,
+  input  logic [ ReadBursts-1:0] wait_read_i,
+  input  logic [WriteBursts-1:0] wait_write_i,
+
+  // sector pieces to the vault ports
+  output logic        [NumPorts-1:0] host_vp_aw_valid_o,
+  output piece_req_t  [NumPorts-1:0] host_vp_aw_o,
+  input  logic        [NumPorts-1:0] vp_host_aw_ready_i,
+  output logic        [NumPorts-1:0] host_vp_w_valid_o,
+  output vault_w_t    [NumPorts-1:0] host_vp_w_o,
+  input  logic        [NumPorts-1:0] vp_host_w_ready_i,
+  input  logic        [NumPorts-1:0] vp_host_b_valid_i,
+  input  piece_wrsp_t [NumPorts-1:0] vp_host_b_i,
+
+  // activity
+  output logic refused_o,
+  output logic hold_new_o,
+  output logic held_o
+);
+
+  localparam int unsigned PortW = $clog2(NumPorts);
+  localparam int unsigned WriteMaskW = ReadBursts + WriteBursts;
+  localparam int unsigned WriteBufCountW = $clog2(WriteBufferBeats + 1);
+  localparam int unsigned HalfDataW = HostDataW / 2;
+  localparam int unsigned HalfStrbW = HostStrbW / 2;
+  localparam int unsigned AheadW = 2;
+
+  typedef logic [WriteIdxW-1:0] write_idx_t;
+  typedef logic [AheadW-1:0] ahead_t;
+
+  typedef enum logic [1:0] {
+    KindPass  = 2'd0,
+    KindDesc  = 2'd1,
+    KindError = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    host_ax_t ax;
+    kind_e kind;
+    write_idx_t entry;
+    logic [3:0] first;
+    logic [3:0] last;
+    logic [DescW-1:0] data;
+  } write_accept_t;
+
+  typedef struct packed {
+    logic [HalfDataW-1:0] data;
+    logic [HalfStrbW-1:0] strb;
+  } half_beat_t;
+
+  // write accept, the first w beat comes with its aw
+  kind_e aw_kind;
+  logic aw_legal;
+  logic aw_take;
+  logic w_take;
+  logic wacc_push_ready;
+  write_accept_t wacc_push_data;
+  logic wacc_valid;
+  write_accept_t wacc;
+  logic [WriteMaskW-1:0] wacc_mask;
+  /* verilator lint_off UNUSED */
+  // writes are checked in order with descriptors, so they need no count
+  ahead_t wacc_ahead;
+  /* verilator lint_on UNUSED */
+  logic wacc_pop;
+  logic desc_resolve;
+  logic wroute_active_q;
+  logic wroute_discard_q;
+  write_idx_t wroute_entry_q;
+  logic wbuf_push;
+  logic wbuf_ready;
+  logic wbuf_low_ready;
+  logic wbuf_high_ready;
+  logic wdone_set;
+  write_idx_t wdone_entry;
+
+  // write order and response merge
+  logic write_free;
+  write_idx_t write_alloc_idx;
+  logic [WriteBursts-1:0] write_head;
+  logic [WriteBursts-1:0][HostIdW-1:0] write_id;
+  logic [WriteBursts-1:0] write_issued_q;
+  logic [WriteBursts-1:0] write_wdone_q;
+  logic [WriteBursts-1:0] write_err_q;
+  logic [WriteBursts-1:0][NumPorts-1:0] write_pending_q;
+  logic [WriteBursts-1:0][NumPorts-1:0] write_rsp;
+  logic [WriteBursts-1:0] write_rsp_err;
+  logic [WriteBursts-1:0] write_complete;
+  /* verilator lint_off UNUSED */
+  // the arbiter index is used, its one-hot grant is not
+  logic [WriteBursts-1:0] b_grant;
+  /* verilator lint_on UNUSED */
+  write_idx_t b_idx;
+  logic b_any;
+  logic b_load;
+  logic b_valid_q;
+  host_b_t b_q;
+
+  // write issue stage, where a write with a hazard waits
+  logic whaz_valid_q;
+  logic whaz_blocked_q;
+  logic whaz_fresh_q;
+  kind_e whaz_kind_q;
+  write_idx_t whaz_entry_q;
+  logic [QueueDepth-1:0] whaz_wait_dst_q;
+  logic [QueueDepth-1:0] whaz_wait_src_q;
+  logic [ReadBursts-1:0] whaz_wait_read_q;
+  logic [WriteBursts-1:0] whaz_wait_write_q;
+  logic [ReadBursts-1:0] whaz_reads_q;
+  logic [WriteBursts-1:0] whaz_writes_q;
+  logic [QueueDepth-1:0] whaz_wait_dst_d;
+  logic [QueueDepth-1:0] whaz_wait_src_d;
+  logic [ReadBursts-1:0] whaz_wait_read_d;
+  logic [WriteBursts-1:0] whaz_wait_write_d;
+  beat_addr_t whaz_addr_q;
+  beats_t whaz_left_q;
+  logic [DescW-1:0] whaz_desc_q;
+  logic [2:0] whaz_beats;
+  logic [PortW-1:0] whaz_port;
+  logic whaz_offer;
+  logic whaz_fire;
+  logic whaz_done;
+  logic whaz_issued;
+  logic desc_refused;
+  logic refused_q;
+
+  // write data buffer, split in halves to stay below the flop array limit
+  half_beat_t wbuf_low_push;
+  half_beat_t wbuf_high_push;
+  half_beat_t wbuf_low;
+  half_beat_t wbuf_high;
+  logic wbuf_low_pop;
+  logic wbuf_high_pop;
+  logic [WriteBufCountW-1:0] wbuf_low_count;
+
+  // w streamer, one piece at a time with the next aw queued behind it
+  logic stream_active_q;
+  logic [PortW-1:0] stream_port_q;
+  beat_idx_t stream_beat_q;
+  beat_idx_t stream_last_q;
+  logic stream_next_valid_q;
+  logic [PortW-1:0] stream_next_port_q;
+  beat_idx_t stream_next_last_q;
+  logic stream_on_last;
+  logic stream_fire;
+  logic stream_finish;
+  logic stream_takes_aw;
+  /* verilator lint_off UNUSED */
+  // status of the accept and data buffers that the flow control does not need
+  logic [1:0] wacc_count;
+  logic wbuf_low_valid;
+  logic wbuf_high_valid;
+  logic [WriteBufCountW-1:0] wbuf_high_count;
+  /* verilator lint_on UNUSED */
+  logic [WriteBursts-1:0] write_acked;
+
+  // write accept
+  assign aw_legal = burst_legal(
+      host_aw_i.addr[11:0], host_aw_i.len, host_aw_i.size, host_aw_i.burst
+  );
+
+  always_comb begin
+    if (host_aw_i.addr[AddrW-1:12] == ApertureBase[AddrW-1:12]) begin
+      aw_kind = (aw_legal && (host_aw_i.len == '0) && (&host_w_i.strb)) ? KindDesc : KindError;
+    end else begin
+      aw_kind = aw_legal ? KindPass : KindError;
+    end
+  end
+
+  assign wbuf_ready = wbuf_low_ready && wbuf_high_ready;
+  assign aw_take = rst_ni && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
+      wacc_push_ready && write_free && ((aw_kind != KindPass) || wbuf_ready);
+  assign host_aw_ready_o = aw_take;
+  assign host_w_ready_o = rst_ni && (wroute_active_q ? (wroute_discard_q || wbuf_ready) : aw_take);
+  assign w_take = host_w_valid_i && host_w_ready_o;
+  assign wbuf_push = w_take && (wroute_active_q ? !wroute_discard_q : (aw_kind == KindPass));
+  assign wdone_set = w_take && host_w_i.last;
+  assign wdone_entry = wroute_active_q ? wroute_entry_q : write_alloc_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wroute_active_q <= 1'b0;
+    end else if (w_take) begin
+      wroute_active_q <= !host_w_i.last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) begin
+      wroute_discard_q <= (aw_kind != KindPass);
+      wroute_entry_q   <= write_alloc_idx;
+    end
+  end
+
+  assign wacc_push_data = '{
+          ax: host_aw_i,
+          kind: aw_kind,
+          entry: write_alloc_idx,
+          first: host_aw_i.addr[11:8],
+          last: last_sector(host_aw_i.addr[11:6], host_aw_i.len[5:0]),
+          data: host_w_i.data
+      };
+
+  // the host accesses ahead of a write are those in flight when it is accepted
+  mpim_host_accept #(
+    .data_t(write_accept_t),
+    .MaskW (WriteMaskW),
+    .AheadW(AheadW)
+  ) u_write_accept (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(aw_take),
+    .push_data_i(wacc_push_data),
+    .push_mask_i({read_active_i, write_active_i}),
+    .push_ahead_i('0),
+    .push_ready_o(wacc_push_ready),
+    .pop_valid_o(wacc_valid),
+    .pop_data_o(wacc),
+    .pop_mask_o(wacc_mask),
+    .pop_ahead_o(wacc_ahead),
+    .pop_ready_i(wacc_pop),
+    .mask_clear_i({~read_active_i, ~write_active_i}),
+    .ahead_mask_set_i('0),
+    .ahead_dec_i(1'b0),
+    .count_o(wacc_count)
+  );
+
+  // write data buffer
+  assign wbuf_low_push = '{
+          data: host_w_i.data[HalfDataW-1:0],
+          strb: host_w_i.strb[HalfStrbW-1:0]
+      };
+  assign wbuf_high_push = '{
+          data: host_w_i.data[HostDataW-1:HalfDataW],
+          strb: host_w_i.strb[HostStrbW-1:HalfStrbW]
+      };
+
+  mpim_fifo #(
+    .data_t(half_beat_t),
+    .Depth (WriteBufferBeats)
+  ) u_wbuf_low (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(wbuf_push),
+    .push_data_i(wbuf_low_push),
+    .push_ready_o(wbuf_low_ready),
+    .pop_valid_o(wbuf_low_valid),
+    .pop_data_o(wbuf_low),
+    .pop_ready_i(wbuf_low_pop),
+    .count_o(wbuf_low_count)
+  );
+
+  mpim_fifo #(
+    .data_t(half_beat_t),
+    .Depth (WriteBufferBeats)
+  ) u_wbuf_high (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(wbuf_push),
+    .push_data_i(wbuf_high_push),
+    .push_ready_o(wbuf_high_ready),
+    .pop_valid_o(wbuf_high_valid),
+    .pop_data_o(wbuf_high),
+    .pop_ready_i(wbuf_high_pop),
+    .count_o(wbuf_high_count)
+  );
+
+  // a write is checked one cycle after a descriptor ahead of it, once that command's range is known
+  assign wacc_pop = wacc_valid && (!whaz_valid_q || whaz_done) && !desc_resolve;
+
+  // hazard check, forwards in arrival order
+  assign whaz_beats = piece_beats(whaz_addr_q[1:0], whaz_left_q);
+  assign whaz_port = whaz_addr_q[2+:PortW];
+  assign stream_on_last = stream_active_q && (stream_beat_q == stream_last_q);
+  assign stream_takes_aw = !stream_next_valid_q && (!stream_active_q || stream_on_last);
+
+  // aw waits until the piece's data is buffered so that its w beats leave without a gap
+  assign whaz_offer = whaz_valid_q && !whaz_blocked_q && (whaz_kind_q == KindPass) &&
+      stream_takes_aw &&
+      (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
+      !write_pending_q[whaz_entry_q][whaz_port];
+  assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
+  assign whaz_issued = whaz_valid_q &&
+      ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
+  assign whaz_done = whaz_issued;
+
+  // waits of the write, and the accesses ahead of a descriptor
+  always_comb begin
+    if (wacc_pop) begin
+      if (wacc.kind == KindPass) begin
+        whaz_wait_dst_d   = wait_dst_i;
+        whaz_wait_src_d   = wait_src_i;
+        whaz_wait_read_d  = wait_read_i;
+        whaz_wait_write_d = wait_write_i;
+      end else begin
+        whaz_wait_dst_d   = '0;
+        whaz_wait_src_d   = '0;
+        whaz_wait_read_d  = '0;
+        whaz_wait_write_d = '0;
+      end
+    end else begin
+      whaz_wait_dst_d   = whaz_wait_dst_q & cmd_dst_live_i;
+      whaz_wait_src_d   = whaz_wait_src_q & cmd_src_live_i;
+      whaz_wait_read_d  = whaz_wait_read_q & read_active_i;
+      whaz_wait_write_d = whaz_wait_write_q & write_active_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whaz_valid_q <= 1'b0;
+      whaz_blocked_q <= 1'b0;
+      whaz_fresh_q <= 1'b0;
+      whaz_wait_dst_q <= '0;
+      whaz_wait_src_q <= '0;
+      whaz_wait_read_q <= '0;
+      whaz_wait_write_q <= '0;
+      whaz_reads_q <= '0;
+      whaz_writes_q <= '0;
+    end else begin
+      if (wacc_pop || whaz_done) begin
+        whaz_valid_q <= wacc_pop;
+      end
+      whaz_fresh_q <= wacc_pop && (wacc.kind == KindPass);
+      whaz_wait_dst_q <= whaz_wait_dst_d;
+      whaz_wait_src_q <= whaz_wait_src_d;
+      whaz_wait_read_q <= whaz_wait_read_d;
+      whaz_wait_write_q <= whaz_wait_write_d;
+      whaz_blocked_q <= (whaz_wait_dst_d != '0) || (whaz_wait_src_d != '0) ||
+          (whaz_wait_read_d != '0) || (whaz_wait_write_d != '0);
+      if (wacc_pop) begin
+        whaz_reads_q  <= wacc_mask[WriteMaskW-1:WriteBursts] & read_active_i;
+        whaz_writes_q <= wacc_mask[WriteBursts-1:0] & write_active_i;
+      end else begin
+        whaz_reads_q  <= whaz_reads_q & read_active_i;
+        whaz_writes_q <= whaz_writes_q & write_active_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wacc_pop) begin
+      whaz_kind_q  <= wacc.kind;
+      whaz_entry_q <= wacc.entry;
+      whaz_addr_q  <= wacc.ax.addr[AddrW-1:6];
+      whaz_left_q  <= BeatsW'(wacc.ax.len[5:0]) + 1'b1;
+      whaz_desc_q  <= wacc.data;
+    end else if (whaz_fire) begin
+      whaz_addr_q <= next_sector(whaz_addr_q[BeatAddrW-1:2]);
+      whaz_left_q <= whaz_left_q - BeatsW'(whaz_beats);
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      host_vp_aw_valid_o[port] = whaz_offer && (whaz_port == PortW'(port));
+      host_vp_aw_o[port] = '{
+          piece: HostPieceW'(whaz_entry_q),
+          addr: {whaz_addr_q, 6'd0},
+          len: {whaz_beats[1:0] - 2'd1, 1'b1}
+      };
+    end
+  end
+
+  // descriptors, dropped when the queue has no room
+  assign host_seq_desc_valid_o = whaz_valid_q && (whaz_kind_q == KindDesc) && seq_host_desc_ready_i;
+  assign host_seq_desc_o = descriptor_t'(whaz_desc_q);
+  assign desc_refused = whaz_valid_q && (whaz_kind_q == KindDesc) && !seq_host_desc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+    end else begin
+      refused_q <= desc_refused;
+    end
+  end
+
+  assign refused_o = refused_q;
+
+
+  // w streamer
+  assign stream_fire = stream_active_q && vp_host_w_ready_i[stream_port_q];
+  assign stream_finish = stream_fire && stream_on_last;
+  assign wbuf_low_pop = stream_fire && !stream_beat_q[0];
+  assign wbuf_high_pop = stream_fire && stream_beat_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_next_valid_q <= 1'b0;
+    end else if (!stream_active_q || stream_finish) begin
+      stream_active_q <= stream_next_valid_q || whaz_fire;
+      stream_next_valid_q <= 1'b0;
+    end else if (whaz_fire) begin
+      stream_next_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!stream_active_q || stream_finish) begin
+      stream_beat_q <= '0;
+      if (stream_next_valid_q) begin
+        stream_port_q <= stream_next_port_q;
+        stream_last_q <= stream_next_last_q;
+      end else begin
+        stream_port_q <= whaz_port;
+        stream_last_q <= {whaz_beats[1:0] - 2'd1, 1'b1};
+      end
+    end else begin
+      if (stream_fire) begin
+        stream_beat_q <= stream_beat_q + 1'b1;
+      end
+      if (whaz_fire) begin
+        stream_next_port_q <= whaz_port;
+        stream_next_last_q <= {whaz_beats[1:0] - 2'd1, 1'b1};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      host_vp_w_valid_o[port] = stream_active_q && (stream_port_q == PortW'(port));
+      host_vp_w_o[port] = '{
+          data: stream_beat_q[0] ? wbuf_high.data : wbuf_low.data,
+          strb: stream_beat_q[0] ? wbuf_high.strb : wbuf_low.strb,
+          last: stream_on_last
+      };
+    end
+  end
+
+  // write bursts in acceptance order per id
+  mpim_host_order #(
+    .Entries(WriteBursts)
+  ) u_write_order (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .free_valid_o(write_free),
+    .free_idx_o(write_alloc_idx),
+    .alloc_i(aw_take),
+    .alloc_id_i(host_aw_i.id),
+    .release_i(b_load),
+    .release_idx_i(b_idx),
+    .head_o(write_head),
+    .id_o(write_id)
+  );
+
+  // piece responses
+  always_comb begin
+    for (int entry = 0; entry < WriteBursts; entry++) begin
+      write_rsp_err[entry] = 1'b0;
+      for (int port = 0; port < NumPorts; port++) begin
+        write_rsp[entry][port] = vp_host_b_valid_i[port] &&
+            (vp_host_b_i[port].piece == HostPieceW'(entry));
+        write_rsp_err[entry] = write_rsp_err[entry] ||
+            (write_rsp[entry][port] && vp_host_b_i[port].err);
+      end
+      write_complete[entry] = write_head[entry] && write_issued_q[entry] && write_wdone_q[entry] &&
+          (write_pending_q[entry] == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_issued_q <= '0;
+      write_wdone_q <= '0;
+      write_err_q <= '0;
+      write_pending_q <= '0;
+    end else begin
+      for (int entry = 0; entry < WriteBursts; entry++) begin
+        if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
+          write_issued_q[entry] <= 1'b0;
+          write_err_q[entry] <= 1'b0;
+          write_pending_q[entry] <= '0;
+        end else begin
+          if (whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) begin
+            write_issued_q[entry] <= 1'b1;
+          end
+          if (((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
+              (whaz_entry_q == WriteIdxW'(entry))) begin
+            write_err_q[entry] <= 1'b1;
+          end
+          if (write_rsp_err[entry]) begin
+            write_err_q[entry] <= 1'b1;
+          end
+          for (int port = 0; port < NumPorts; port++) begin
+            if (whaz_fire && (whaz_entry_q == WriteIdxW'(entry)) &&
+                (whaz_port == PortW'(port))) begin
+              write_pending_q[entry][port] <= 1'b1;
+            end else if (write_rsp[entry][port]) begin
+              write_pending_q[entry][port] <= 1'b0;
+            end
+          end
+        end
+        if (wdone_set && (wdone_entry == WriteIdxW'(entry))) begin
+          write_wdone_q[entry] <= 1'b1;
+        end else if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
+          write_wdone_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // merged host b
+  mpim_rr_arb #(
+    .NumReq(WriteBursts)
+  ) u_b_arb (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(write_complete),
+    .advance_i(b_load),
+    .grant_o(b_grant),
+    .grant_idx_o(b_idx),
+    .grant_valid_o(b_any)
+  );
+
+  assign b_load = b_any && (!b_valid_q || host_b_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (!b_valid_q || host_b_ready_i) begin
+      b_valid_q <= b_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_load) begin
+      b_q <= '{id: write_id[b_idx], resp: write_err_q[b_idx] ? AxiRespSlvErr : AxiRespOkay};
+    end
+  end
+
+  assign host_b_o = b_q;
+  assign host_b_valid_o = b_valid_q;
+
+  // write responses back from every piece
+  always_comb begin
+    for (int entry = 0; entry < WriteBursts; entry++) begin
+      write_acked[entry] = write_issued_q[entry] && write_wdone_q[entry] &&
+          (write_pending_q[entry] == '0);
+    end
+  end
+
+  // ranges and checks
+  assign accept_o = aw_take && (aw_kind == KindPass);
+  assign accept_idx_o = write_alloc_idx;
+  assign accept_first_o = wacc_push_data.first;
+  assign accept_last_o = wacc_push_data.last;
+  assign acked_o = write_acked;
+  assign check_page_o = page_t'(wacc.ax.addr[AddrW-1:12]);
+  assign check_first_o = wacc.first;
+  assign check_last_o = wacc.last;
+  assign check_reads_o = wacc_mask[WriteMaskW-1:WriteBursts];
+  assign check_writes_o = wacc_mask[WriteBursts-1:0];
+
+  // descriptor ordering
+  assign desc_accept_o = aw_take && (aw_kind == KindDesc);
+  assign desc_resolve = whaz_valid_q && (whaz_kind_q == KindDesc);
+  assign desc_resolve_o = desc_resolve;
+  assign desc_reads_o = whaz_reads_q & read_active_i;
+  assign desc_writes_o = whaz_writes_q & write_active_i;
+
+  // activity
+  assign hold_new_o = whaz_valid_q && whaz_fresh_q && whaz_blocked_q;
+  assign held_o = whaz_valid_q && whaz_blocked_q;
+
+endmodule
