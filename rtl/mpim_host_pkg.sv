@@ -9,6 +9,11 @@ package mpim_host_pkg;
   typedef logic [BeatsW-1:0] beats_t;
   typedef logic [PageW-1:0] page_t;
 
+  typedef struct packed {
+    logic [HostDataW-1:0] data;
+    logic [HostStrbW-1:0] strb;
+  } host_wbeat_t;
+
   // incr, full width, aligned, inside one 4 KiB page
   function automatic logic burst_legal(logic [11:0] offset, logic [7:0] len, logic [2:0] size,
                                        logic [1:0] burst);

@@ -8,6 +8,8 @@ module mpim_host_write
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned WriteBufferBeats = 8,
   parameter int unsigned QueueDepth = DefQueueDepth,
+  parameter int unsigned HoldWrites = 2,
+  parameter int unsigned HoldWriteBeats = 4,
   localparam int unsigned WriteIdxW = $clog2(WriteBursts)
 ) (
   input logic clk_i,
@@ -77,6 +79,8 @@ module mpim_host_write
   localparam int unsigned HalfDataW = HostDataW / 2;
   localparam int unsigned HalfStrbW = HostStrbW / 2;
   localparam int unsigned AheadW = 2;
+  localparam int unsigned HoldIdxW = (HoldWrites > 1) ? $clog2(HoldWrites) : 1;
+  localparam int unsigned HoldBeatW = $clog2(HoldWriteBeats);
 
   typedef logic [WriteIdxW-1:0] write_idx_t;
   typedef logic [AheadW-1:0] ahead_t;
@@ -198,13 +202,49 @@ module mpim_host_write
   logic stream_fire;
   logic stream_finish;
   logic stream_takes_aw;
+  logic stream_hold_q;
+  logic [HoldIdxW-1:0] stream_hold_idx_q;
+  logic [HoldBeatW-1:0] stream_base_q;
+  logic stream_release_q;
+  logic stream_next_hold_q;
+  logic [HoldIdxW-1:0] stream_next_hold_idx_q;
+  logic [HoldBeatW-1:0] stream_next_base_q;
+  logic stream_next_release_q;
+  logic stream_wbuf_busy;
+  host_wbeat_t stream_hold_beat;
+
+  // waiting writes parked with their data, so later accesses pass them
+  logic park;
+  logic parking_q;
+  logic park_ready;
+  logic park_fill;
+  logic park_done;
+  logic park_waiting;
+  logic hold_offer;
+  logic [WriteIdxW-1:0] hold_entry;
+  beat_addr_t hold_addr;
+  logic [1:0] hold_beats_m1;
+  logic [PortW-1:0] hold_port;
+  logic [HoldIdxW-1:0] hold_idx;
+  logic [HoldBeatW-1:0] hold_base;
+  logic hold_last;
+  logic hold_show;
+  logic hold_fire;
+  logic aw_shown_q;
+  logic aw_shown_hold_q;
+  logic aw_pick_hold;
+  logic aw_fire;
+  logic [WriteIdxW-1:0] aw_entry;
+  logic [PortW-1:0] aw_port;
+  logic [1:0] aw_beats_m1;
+  host_wbeat_t fill_beat;
   /* verilator lint_off UNUSED */
   // status of the accept and data buffers that the flow control does not need
   logic [1:0] wacc_count;
-  logic wbuf_low_valid;
-  logic wbuf_high_valid;
   logic [WriteBufCountW-1:0] wbuf_high_count;
   /* verilator lint_on UNUSED */
+  logic wbuf_low_valid;
+  logic wbuf_high_valid;
   logic [WriteBursts-1:0] write_acked;
 
   // write accept
@@ -329,13 +369,97 @@ module mpim_host_write
 
   // aw waits until the piece's data is buffered so that its w beats leave without a gap
   assign whaz_offer = whaz_valid_q && !whaz_blocked_q && (whaz_kind_q == KindPass) &&
-      stream_takes_aw &&
+      !parking_q && !aw_pick_hold && stream_takes_aw &&
       (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
       !write_pending_q[whaz_entry_q][whaz_port];
   assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
   assign whaz_issued = whaz_valid_q &&
       ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
-  assign whaz_done = whaz_issued;
+  assign whaz_done = whaz_issued || park_done;
+
+  // a waiting write short enough for a hold entry moves there once the data
+  // ahead of it has left the buffer, so that its own data is at the head
+  assign stream_wbuf_busy = (stream_active_q && !stream_hold_q) ||
+      (stream_next_valid_q && !stream_next_hold_q);
+  assign park = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass) && !parking_q &&
+      park_ready && !stream_wbuf_busy && (whaz_left_q <= BeatsW'(HoldWriteBeats));
+  assign park_fill = parking_q && wbuf_low_valid && wbuf_high_valid;
+  assign fill_beat = '{
+          data: {wbuf_high.data, wbuf_low.data},
+          strb: {wbuf_high.strb, wbuf_low.strb}
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parking_q <= 1'b0;
+    end else if (park || park_done) begin
+      parking_q <= park;
+    end
+  end
+
+  mpim_host_write_hold #(
+    .NumPorts(NumPorts),
+    .ReadBursts(ReadBursts),
+    .WriteBursts(WriteBursts),
+    .QueueDepth(QueueDepth),
+    .Entries(HoldWrites),
+    .Beats(HoldWriteBeats)
+  ) u_hold (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .park_ready_o(park_ready),
+    .park_i(park),
+    .park_entry_i(whaz_entry_q),
+    .park_addr_i(whaz_addr_q),
+    .park_left_i(whaz_left_q),
+    .park_wait_dst_i(whaz_wait_dst_q),
+    .park_wait_src_i(whaz_wait_src_q),
+    .park_wait_read_i(whaz_wait_read_q),
+    .park_wait_write_i(whaz_wait_write_q),
+    .fill_i(park_fill),
+    .fill_beat_i(fill_beat),
+    .fill_done_o(park_done),
+    .cmd_dst_live_i(cmd_dst_live_i),
+    .cmd_src_live_i(cmd_src_live_i),
+    .read_active_i(read_active_i),
+    .write_active_i(write_active_i),
+    .offer_o(hold_offer),
+    .offer_entry_o(hold_entry),
+    .offer_addr_o(hold_addr),
+    .offer_beats_m1_o(hold_beats_m1),
+    .offer_port_o(hold_port),
+    .offer_hold_o(hold_idx),
+    .offer_base_o(hold_base),
+    .offer_last_o(hold_last),
+    .keep_i(aw_shown_q && aw_shown_hold_q),
+    .fire_i(hold_fire),
+    .read_hold_i(stream_hold_idx_q),
+    .read_beat_i(stream_base_q + HoldBeatW'(stream_beat_q[BeatIdxW-1:1])),
+    .read_beat_o(stream_hold_beat),
+    .release_i(stream_finish && stream_hold_q && stream_release_q),
+    .release_hold_i(stream_hold_idx_q),
+    .waiting_o(park_waiting)
+  );
+
+  // aw from a hold entry first, and a piece on show stays until taken
+  assign aw_pick_hold = aw_shown_q ? aw_shown_hold_q : hold_offer;
+  assign hold_show = aw_pick_hold && hold_offer && stream_takes_aw &&
+      !write_pending_q[hold_entry][hold_port];
+  assign hold_fire = hold_show && vp_host_aw_ready_i[hold_port];
+  assign aw_fire = whaz_fire || hold_fire;
+  assign aw_entry = aw_pick_hold ? hold_entry : whaz_entry_q;
+  assign aw_port = aw_pick_hold ? hold_port : whaz_port;
+  assign aw_beats_m1 = aw_pick_hold ? hold_beats_m1 : (whaz_beats[1:0] - 2'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_shown_q <= 1'b0;
+      aw_shown_hold_q <= 1'b0;
+    end else begin
+      aw_shown_q <= (whaz_offer || hold_show) && !aw_fire;
+      aw_shown_hold_q <= aw_pick_hold;
+    end
+  end
 
   // waits of the write, and the accesses ahead of a descriptor
   always_comb begin
@@ -406,11 +530,11 @@ module mpim_host_write
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      host_vp_aw_valid_o[port] = whaz_offer && (whaz_port == PortW'(port));
+      host_vp_aw_valid_o[port] = (whaz_offer || hold_show) && (aw_port == PortW'(port));
       host_vp_aw_o[port] = '{
-          piece: HostPieceW'(whaz_entry_q),
-          addr: {whaz_addr_q, 6'd0},
-          len: {whaz_beats[1:0] - 2'd1, 1'b1}
+          piece: HostPieceW'(aw_entry),
+          addr: {aw_pick_hold ? hold_addr : whaz_addr_q, 6'd0},
+          len: {aw_beats_m1, 1'b1}
       };
     end
   end
@@ -434,17 +558,17 @@ module mpim_host_write
   // w streamer
   assign stream_fire = stream_active_q && vp_host_w_ready_i[stream_port_q];
   assign stream_finish = stream_fire && stream_on_last;
-  assign wbuf_low_pop = stream_fire && !stream_beat_q[0];
-  assign wbuf_high_pop = stream_fire && stream_beat_q[0];
+  assign wbuf_low_pop = (stream_fire && !stream_hold_q && !stream_beat_q[0]) || park_fill;
+  assign wbuf_high_pop = (stream_fire && !stream_hold_q && stream_beat_q[0]) || park_fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_active_q <= 1'b0;
       stream_next_valid_q <= 1'b0;
     end else if (!stream_active_q || stream_finish) begin
-      stream_active_q <= stream_next_valid_q || whaz_fire;
+      stream_active_q <= stream_next_valid_q || aw_fire;
       stream_next_valid_q <= 1'b0;
-    end else if (whaz_fire) begin
+    end else if (aw_fire) begin
       stream_next_valid_q <= 1'b1;
     end
   end
@@ -455,17 +579,29 @@ module mpim_host_write
       if (stream_next_valid_q) begin
         stream_port_q <= stream_next_port_q;
         stream_last_q <= stream_next_last_q;
+        stream_hold_q <= stream_next_hold_q;
+        stream_hold_idx_q <= stream_next_hold_idx_q;
+        stream_base_q <= stream_next_base_q;
+        stream_release_q <= stream_next_release_q;
       end else begin
-        stream_port_q <= whaz_port;
-        stream_last_q <= {whaz_beats[1:0] - 2'd1, 1'b1};
+        stream_port_q <= aw_port;
+        stream_last_q <= {aw_beats_m1, 1'b1};
+        stream_hold_q <= aw_pick_hold;
+        stream_hold_idx_q <= hold_idx;
+        stream_base_q <= hold_base;
+        stream_release_q <= hold_last;
       end
     end else begin
       if (stream_fire) begin
         stream_beat_q <= stream_beat_q + 1'b1;
       end
-      if (whaz_fire) begin
-        stream_next_port_q <= whaz_port;
-        stream_next_last_q <= {whaz_beats[1:0] - 2'd1, 1'b1};
+      if (aw_fire) begin
+        stream_next_port_q <= aw_port;
+        stream_next_last_q <= {aw_beats_m1, 1'b1};
+        stream_next_hold_q <= aw_pick_hold;
+        stream_next_hold_idx_q <= hold_idx;
+        stream_next_base_q <= hold_base;
+        stream_next_release_q <= hold_last;
       end
     end
   end
@@ -473,11 +609,21 @@ module mpim_host_write
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       host_vp_w_valid_o[port] = stream_active_q && (stream_port_q == PortW'(port));
-      host_vp_w_o[port] = '{
-          data: stream_beat_q[0] ? wbuf_high.data : wbuf_low.data,
-          strb: stream_beat_q[0] ? wbuf_high.strb : wbuf_low.strb,
-          last: stream_on_last
-      };
+      if (stream_hold_q) begin
+        host_vp_w_o[port] = '{
+            data: stream_beat_q[0] ? stream_hold_beat.data[HostDataW-1:HalfDataW] :
+                                     stream_hold_beat.data[HalfDataW-1:0],
+            strb: stream_beat_q[0] ? stream_hold_beat.strb[HostStrbW-1:HalfStrbW] :
+                                     stream_hold_beat.strb[HalfStrbW-1:0],
+            last: stream_on_last
+        };
+      end else begin
+        host_vp_w_o[port] = '{
+            data: stream_beat_q[0] ? wbuf_high.data : wbuf_low.data,
+            strb: stream_beat_q[0] ? wbuf_high.strb : wbuf_low.strb,
+            last: stream_on_last
+        };
+      end
     end
   end
 
@@ -525,7 +671,8 @@ module mpim_host_write
           write_err_q[entry] <= 1'b0;
           write_pending_q[entry] <= '0;
         end else begin
-          if (whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) begin
+          if ((whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) ||
+              (hold_fire && hold_last && (hold_entry == WriteIdxW'(entry)))) begin
             write_issued_q[entry] <= 1'b1;
           end
           if (((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
@@ -536,8 +683,7 @@ module mpim_host_write
             write_err_q[entry] <= 1'b1;
           end
           for (int port = 0; port < NumPorts; port++) begin
-            if (whaz_fire && (whaz_entry_q == WriteIdxW'(entry)) &&
-                (whaz_port == PortW'(port))) begin
+            if (aw_fire && (aw_entry == WriteIdxW'(entry)) && (aw_port == PortW'(port))) begin
               write_pending_q[entry][port] <= 1'b1;
             end else if (write_rsp[entry][port]) begin
               write_pending_q[entry][port] <= 1'b0;
@@ -614,6 +760,6 @@ module mpim_host_write
 
   // activity
   assign hold_new_o = whaz_valid_q && whaz_fresh_q && whaz_blocked_q;
-  assign held_o = whaz_valid_q && whaz_blocked_q;
+  assign held_o = (whaz_valid_q && whaz_blocked_q && !parking_q) || park_waiting;
 
 endmodule

@@ -8,6 +8,7 @@ rtl/mpim_host_accept.sv
 rtl/mpim_host_hazard.sv
 rtl/mpim_host_rbuf.sv
 rtl/mpim_host_read.sv
+rtl/mpim_host_write_hold.sv
 rtl/mpim_host_write.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv

@@ -74,6 +74,13 @@ module mpim_host_port_checker
   input logic [         QueueDepth-1:0]                  whaz_wait_src_q,
   input logic [         ReadBursts-1:0]                  whaz_wait_read_q,
   input logic [        WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic                                            park,
+  input logic                                            park_waiting,
+  input logic                                            hold_fire,
+  input logic [         QueueDepth-1:0]                  hold_wait_dst,
+  input logic [         QueueDepth-1:0]                  hold_wait_src,
+  input logic [         ReadBursts-1:0]                  hold_wait_read,
+  input logic [        WriteBursts-1:0]                  hold_wait_write,
   input logic [         QueueDepth-1:0]                  cmd_dst_live,
   input logic [         QueueDepth-1:0]                  cmd_src_live,
   input logic [         ReadBursts-1:0]                  read_active,
@@ -127,6 +134,18 @@ module mpim_host_port_checker
       ((whaz_wait_src_q & cmd_src_live) == '0) && ((whaz_wait_read_q & read_active) == '0) &&
       ((whaz_wait_write_q & write_active) == '0));
 
+  // a parked write issues only once its own waits have cleared
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_fire |-> ((hold_wait_dst & cmd_dst_live) == '0) &&
+      ((hold_wait_src & cmd_src_live) == '0) && ((hold_wait_read & read_active) == '0) &&
+      ((hold_wait_write & write_active) == '0));
+
+  // only a waiting write is parked
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park |-> whaz_valid_q && whaz_blocked_q);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) park);
+
   // an access that overlaps nothing is never held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) |=>
@@ -144,8 +163,8 @@ module mpim_host_port_checker
       (hold_valid_q != '0) |=> host_regs_held_o);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (hold_valid_q == '0) && !(rhaz_valid_q && rhaz_blocked_q) && !(whaz_valid_q && whaz_blocked_q)
-      |=> !host_regs_held_o);
+      (hold_valid_q == '0) && !(rhaz_valid_q && rhaz_blocked_q) &&
+      !(whaz_valid_q && whaz_blocked_q) && !park_waiting |=> !host_regs_held_o);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q == '1);
   cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_valid_q && whaz_blocked_q);
@@ -347,5 +366,12 @@ bind mpim_host_port mpim_host_port_checker #(
   .whaz_wait_dst_q(u_write.whaz_wait_dst_q),
   .whaz_wait_src_q(u_write.whaz_wait_src_q),
   .whaz_wait_read_q(u_write.whaz_wait_read_q),
-  .whaz_wait_write_q(u_write.whaz_wait_write_q)
+  .whaz_wait_write_q(u_write.whaz_wait_write_q),
+  .park(u_write.park),
+  .park_waiting(u_write.park_waiting),
+  .hold_fire(u_write.hold_fire),
+  .hold_wait_dst(u_write.u_hold.wait_dst_q[u_write.u_hold.offer_idx]),
+  .hold_wait_src(u_write.u_hold.wait_src_q[u_write.u_hold.offer_idx]),
+  .hold_wait_read(u_write.u_hold.wait_read_q[u_write.u_hold.offer_idx]),
+  .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx])
 );
