@@ -71,6 +71,8 @@ module mpim_host_rbuf
   logic [Slots-1:0] slot_lead_q;
   burst_t [Slots-1:0] slot_burst_q;
   logic [Slots-1:0] lead_ready_q;
+  logic [Slots-1:0][7:0] slot_lead_left_q;
+  logic [Slots-1:0][HostIdW-1:0] slot_lead_id_q;
 
   // burst table
   logic [Bursts-1:0] burst_err_q;
@@ -140,6 +142,7 @@ module mpim_host_rbuf
 
   // first beat of a burst arriving while the target is free to move
   logic [NumPorts-1:0] arrive_port;
+  logic [NumPorts-1:0] arrive_first;
   logic arrive_any;
   logic [PortW-1:0] arrive_idx;
   slot_t arrive_slot;
@@ -371,20 +374,24 @@ module mpim_host_rbuf
     end
   end
 
+  // the lowest arriving port as a one-hot, so that its slot is an and-or select
   always_comb begin
-    arrive_any = 1'b0;
-    arrive_idx = '0;
-    for (int port = NumPorts - 1; port >= 0; port--) begin
+    for (int port = 0; port < NumPorts; port++) begin
       arrive_port[port] = vp_host_r_valid_i[port] && lead_ready_q[in_slot[port]] &&
           (slot_count_q[in_slot[port]] == '0) && (in_slot[port] != tgt_slot_q);
-      if (arrive_port[port]) begin
-        arrive_any = 1'b1;
-        arrive_idx = PortW'(port);
+    end
+    arrive_first = arrive_port & ~(arrive_port - 1'b1);
+    arrive_any = arrive_port != '0;
+    arrive_idx = '0;
+    arrive_slot = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (arrive_first[port]) begin
+        arrive_idx  = arrive_idx | PortW'(port);
+        arrive_slot = arrive_slot | in_slot[port];
       end
     end
   end
 
-  assign arrive_slot  = in_slot[arrive_idx];
   assign arrive_burst = slot_burst_q[arrive_slot];
 
   // launch from the registered target
@@ -446,9 +453,9 @@ module mpim_host_rbuf
       tgt_burst_d = arrive_burst;
       tgt_slot_d = arrive_slot;
       tgt_beat_d = '0;
-      tgt_left_d = burst_beats_m1_q[arrive_burst];
+      tgt_left_d = slot_lead_left_q[arrive_slot];
       tgt_err_d = 1'b0;
-      tgt_id_d = burst_id[arrive_burst];
+      tgt_id_d = slot_lead_id_q[arrive_slot];
     end else if ((launch || !tgt_valid_q) ? (ready_any || wait_any) :
                  (!tgt_started_q && ready_any)) begin
       pick_take = 1'b1;
@@ -473,8 +480,9 @@ module mpim_host_rbuf
     end
   end
 
-  assign tgt_movable = launch ? (tgt_left_q == '0) :
-      (!tgt_valid_q || (!tgt_started_q && !tgt_in_match));
+  // kept off the launch decision for timing, so a burst that ends in this cycle is not followed
+  // by a cut-through of another one
+  assign tgt_movable = !tgt_valid_q || !tgt_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -579,6 +587,8 @@ module mpim_host_rbuf
     end
     if (burst_start_i) begin
       slot_burst_q[burst_start_slot_i] <= burst_start_idx_i;
+      slot_lead_left_q[burst_start_slot_i] <= burst_beats_m1_q[burst_start_idx_i];
+      slot_lead_id_q[burst_start_slot_i] <= burst_id[burst_start_idx_i];
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (wr_valid[bank]) begin
