@@ -40,7 +40,14 @@ module mpim_fetch
   input  logic       [  NumPorts-1:0] opbuf_fetch_fill_ready_i,
   output logic       [  NumPorts-1:0] fetch_vp_r_ready_o,
   input  tag_limit_t                  regs_fetch_tag_limit_i,
-  input  logic       [QueueDepth-1:0] seq_src_wait_i
+  input  logic          [QueueDepth-1:0]      seq_src_wait_i,
+  input  src_producer_t [QueueDepth-1:0][1:0] seq_src_producer_i,
+
+  // links to an older command's result
+  output logic       [NumPorts-1:0] fetch_opbuf_link_valid_o,
+  output slot_link_t [NumPorts-1:0] fetch_opbuf_link_o,
+  input  logic       [NumPorts-1:0] opbuf_fetch_link_done_i,
+  input  logic       [NumPorts-1:0] opbuf_fetch_link_ok_i
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
@@ -115,6 +122,7 @@ module mpim_fetch
   logic [QueueDepth-1:0] entry_wide;
   logic [QueueDepth-1:0][63:0] entry_scalar;
   logic [NumPorts-1:0][QueueDepth-1:0] entry_work;
+  src_producer_t [QueueDepth-1:0][1:0] entry_producer;
 
   function automatic logic [NumPorts-1:0] rotate_ports(logic [NumPorts-1:0] ports, port_sel_t first);
     /* verilator lint_off UNUSEDSIGNAL */  // the low half is the rotated-out copy
@@ -141,6 +149,13 @@ module mpim_fetch
     assign entry_second_base[entry] = seq_cmd_table_i[entry].src_b;
     assign entry_wide[entry] = type_is_wide(seq_cmd_table_i[entry].etype);
     assign entry_scalar[entry] = seq_cmd_table_i[entry].scalar;
+
+    // only a copy takes source a from a link, lane operations write their result over it
+    always_comb begin
+      entry_producer[entry] = seq_src_producer_i[entry];
+      entry_producer[entry][0].home = seq_src_producer_i[entry][0].home && (opcode == OpCopy);
+      entry_producer[entry][1].home = 1'b0;
+    end
 
     // ports with a sector of the operand, the span rotated to its first port
     for (genvar port = 0; port < NumPorts; port++) begin : g_span
@@ -195,6 +210,7 @@ module mpim_fetch
       .fetch_entry_wide_i         (entry_wide),
       .fetch_entry_scalar_i       (entry_scalar),
       .seq_src_wait_i             (seq_src_wait_i),
+      .fetch_entry_producer_i     (entry_producer),
       .fetch_tag_limit_i          (tag_limit_q),
       .walker_key_o               (walker_key[port]),
       .fetch_oldest_valid_i       (oldest_valid),
@@ -214,6 +230,10 @@ module mpim_fetch
       .fetch_opbuf_fill_valid_o   (fetch_opbuf_fill_valid_o[port]),
       .fetch_opbuf_fill_o         (fetch_opbuf_fill_o[port]),
       .opbuf_fetch_fill_ready_i   (opbuf_fetch_fill_ready_i[port]),
+      .fetch_opbuf_link_valid_o   (fetch_opbuf_link_valid_o[port]),
+      .fetch_opbuf_link_o         (fetch_opbuf_link_o[port]),
+      .opbuf_fetch_link_done_i    (opbuf_fetch_link_done_i[port]),
+      .opbuf_fetch_link_ok_i      (opbuf_fetch_link_ok_i[port]),
       .walker_tags_held_o         (walker_tags_held[port]),
       .walker_tag_claim_o         (walker_tag_claim[port]),
       .walker_tag_stall_o         (walker_tag_stall[port]),

@@ -27,6 +27,7 @@ module mpim_fetch_walker
   input logic         [QueueDepth-1:0]                 fetch_entry_wide_i,
   input logic         [QueueDepth-1:0][          63:0] fetch_entry_scalar_i,
   input logic         [QueueDepth-1:0]                 seq_src_wait_i,
+  input src_producer_t [QueueDepth-1:0][1:0]           fetch_entry_producer_i,
   input logic         [ TagCountW-1:0]                 fetch_tag_limit_i,
 
   // oldest command still allocating over all walkers
@@ -54,6 +55,12 @@ module mpim_fetch_walker
   output logic        fetch_opbuf_fill_valid_o,
   output slot_fill_t  fetch_opbuf_fill_o,
   input  logic        opbuf_fetch_fill_ready_i,
+
+  // links to an older command's result
+  output logic       fetch_opbuf_link_valid_o,
+  output slot_link_t fetch_opbuf_link_o,
+  input  logic       opbuf_fetch_link_done_i,
+  input  logic       opbuf_fetch_link_ok_i,
 
   // tag use and stalls
   output logic [TagCountW-1:0] walker_tags_held_o,
@@ -85,10 +92,22 @@ module mpim_fetch_walker
   typedef logic [TagCountW-1:0] tag_count_t;
   typedef logic [ReadErrKeyW-1:0] err_key_t;
 
+  typedef logic [SectorIdxW+1:0] producer_offset_t;
+
+  typedef struct packed {
+    cmd_idx_t entry;
+    producer_offset_t offset;
+    logic [SectorCntW-1:0] sectors;
+    logic [SectorCntW-1:0] whole;
+    logic home;
+    logic fill;
+  } walk_producer_t;
+
   typedef struct packed {
     operand_e operand;
     upper_t upper;
     port_sel_t offset;
+    walk_producer_t producer;
   } walk_operand_t;
 
   typedef struct packed {
@@ -142,13 +161,15 @@ module mpim_fetch_walker
   endfunction
 
   // the first sector at this port, a borrow past the base port moves to the next round
-  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base);
+  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base,
+                                                 walk_producer_t producer);
     logic [PortSelW:0] offset;
     offset = {1'b0, port_sel_t'(Port)} - {1'b0, base[PortSelW-1:0]};
     return '{
         operand: operand,
         upper: base[SectorAddrW-1:PortSelW] + upper_t'(offset[PortSelW]),
-        offset: offset[PortSelW-1:0]
+        offset: offset[PortSelW-1:0],
+        producer: producer
     };
   endfunction
 
@@ -214,9 +235,24 @@ module mpim_fetch_walker
   logic [SectorCntW-1:0] pick_sectors;
 
   assign pick_sectors = fetch_entry_sectors_i[pick_entry_q];
+  walk_producer_t [1:0] pick_producer;
+
+  // the valid bit is read live at each visit
+  for (genvar source = 0; source < 2; source++) begin : g_pick_producer
+    assign pick_producer[source] = '{
+            entry: fetch_entry_producer_i[pick_entry_q][source].entry,
+            offset: fetch_entry_producer_i[pick_entry_q][source].offset,
+            sectors: fetch_entry_producer_i[pick_entry_q][source].sectors,
+            whole: fetch_entry_producer_i[pick_entry_q][source].whole,
+            home: fetch_entry_producer_i[pick_entry_q][source].home,
+            fill: fetch_entry_producer_i[pick_entry_q][source].fill
+        };
+  end
+
   assign pick_a = place_operand(fetch_entry_fill_i[pick_entry_q] ? OperandD : OperandA,
-                                fetch_entry_first_base_i[pick_entry_q]);
-  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q]);
+                                fetch_entry_first_base_i[pick_entry_q], pick_producer[0]);
+  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q],
+                                pick_producer[1]);
   assign pick_a_sectors = port_sectors(pick_a.offset, pick_sectors);
   assign pick_b_sectors = fetch_entry_two_i[pick_entry_q] ? port_sectors(pick_b.offset, pick_sectors)
                                                           : '0;
@@ -246,6 +282,8 @@ module mpim_fetch_walker
   logic visit_last;
   logic alloc_load;
   logic cur_drop;
+  logic visit_step;
+  logic link_step;
 
   assign cur_run = fetch_entry_run_i[cur_q.entry];
   assign cur_wait = seq_src_wait_i[cur_q.entry] && !cur_q.fill;
@@ -256,7 +294,8 @@ module mpim_fetch_walker
   assign visit_addr = {visit_operand.upper + upper_t'(visit_round), port_sel_t'(Port)};
   assign visit_last = (visit_q == cur_q.last);
   assign cur_drop = cur_valid_q && !cur_run;
-  assign cur_take = !cur_valid_q || cur_drop || (alloc_load && visit_last);
+  assign visit_step = alloc_load || link_step;
+  assign cur_take = !cur_valid_q || cur_drop || (visit_step && visit_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,10 +304,80 @@ module mpim_fetch_walker
     end else if (cur_take) begin
       cur_valid_q <= pick_valid_q;
       visit_q <= '0;
-    end else if (alloc_load) begin
+    end else if (visit_step) begin
       visit_q <= visit_q + 1'b1;
     end
   end
+
+  // A sector that a live producer writes is linked to its result or waits for it to be
+  // data-complete. The producer index of the sector is the reader index plus the offset.
+  logic visit_source_live;
+  walk_producer_t visit_producer;
+  producer_offset_t visit_producer_sector;
+  logic visit_held;
+  logic visit_link;
+  logic link_refused_q;
+  logic link_valid_q;
+  logic link_current_q;
+  slot_link_t link_q;
+  logic link_answer;
+  logic link_load;
+
+  assign visit_source_live = fetch_entry_producer_i[cur_q.entry][visit_operand.operand == OperandB].valid;
+  assign visit_producer = visit_operand.producer;
+  assign visit_producer_sector = producer_offset_t'(visit_sector) + visit_producer.offset;
+  assign visit_held = visit_source_live && !cur_q.fill && !visit_producer_sector[SectorIdxW+1]
+                   && (visit_producer_sector[SectorIdxW:0] < visit_producer.sectors);
+  assign visit_link = visit_held && visit_producer.home && !link_refused_q
+                   && (visit_producer_sector[SectorIdxW:0] < visit_producer.whole);
+
+  assign link_answer = link_valid_q && opbuf_fetch_link_done_i;
+  assign link_step = link_answer && opbuf_fetch_link_ok_i && link_current_q && !cur_drop;
+  // a link waits for the allocation ahead of it, which may be the producer's own slot
+  assign link_load = cur_valid_q && cur_run && !cur_wait && visit_link && !link_valid_q
+                  && alloc_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_valid_q <= 1'b0;
+      link_current_q <= 1'b0;
+      link_refused_q <= 1'b0;
+    end else begin
+      if (link_load) begin
+        link_valid_q <= 1'b1;
+      end else if (link_answer) begin
+        link_valid_q <= 1'b0;
+      end
+
+      if (cur_take) begin
+        link_current_q <= 1'b0;
+      end else if (link_load) begin
+        link_current_q <= 1'b1;
+      end
+
+      if (cur_take || visit_step) begin
+        link_refused_q <= 1'b0;
+      end else if (link_answer && !opbuf_fetch_link_ok_i && link_current_q) begin
+        link_refused_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_load) begin
+      link_q <= '{
+          cmd: cmd_idx_t'(cur_q.entry),
+          operand: visit_operand.operand,
+          round: round_t'(visit_round),
+          producer: visit_producer.entry,
+          producer_operand: visit_producer.fill ? OperandD : OperandA,
+          producer_round: round_t'(visit_producer_sector[SectorIdxW-1:PortSelW])
+      };
+    end
+  end
+
+  assign fetch_opbuf_link_valid_o = link_valid_q;
+  assign fetch_opbuf_link_o = link_q;
 
   always_ff @(posedge clk_i) begin
     if (cur_take && pick_valid_q) begin
@@ -309,7 +418,8 @@ module mpim_fetch_walker
   assign ar_ready = (32'(ar_count) + 32'(ar_push)) < ArDepth;
   assign fill_job_ready = (32'(fill_job_count) + 32'(fill_job_push)) < FillJobs;
   assign resource_ready = cur_q.fill ? fill_job_ready : (tag_ready && ar_ready);
-  assign alloc_load = cur_valid_q && cur_run && !cur_wait && alloc_free && resource_ready;
+  assign alloc_load = cur_valid_q && cur_run && !cur_wait && !visit_held && !link_valid_q
+                   && alloc_free && resource_ready;
 
   always_comb begin
     logic [VaultReadTags-1:0] free;
@@ -605,6 +715,7 @@ module mpim_fetch_walker
                   || (pick_valid_q && (pick_entry_q == entry_t'(entry)))
                   || (cur_valid_q && (cur_q.entry == entry_t'(entry)))
                   || (alloc_valid_q && (alloc_side_q.entry == entry_t'(entry)))
+                  || (link_valid_q && (link_q.cmd == cmd_idx_t'(entry)))
                   || (pending_q[entry] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -622,7 +733,7 @@ module mpim_fetch_walker
   assign walker_err_key_o = err_out_q;
 
   // stalls
-  assign walker_tag_stall_o = cur_valid_q && cur_run && !cur_wait && !cur_q.fill
+  assign walker_tag_stall_o = cur_valid_q && cur_run && !cur_wait && !visit_held && !cur_q.fill
                               && !(tag_ready && ar_ready);
   assign walker_slot_stall_o = alloc_valid_q && !opbuf_fetch_alloc_ready_i;
 

@@ -17,6 +17,13 @@ module mpim_opbuf
   input  logic        [NumPorts-1:0] fetch_opbuf_fill_valid_i,
   input  slot_fill_t  [NumPorts-1:0] fetch_opbuf_fill_i,
 
+  // links to an older command's result, answered two cycles after the request
+  input  logic       [  NumPorts-1:0] fetch_opbuf_link_valid_i,
+  input  slot_link_t [  NumPorts-1:0] fetch_opbuf_link_i,
+  output logic       [  NumPorts-1:0] opbuf_fetch_link_done_o,
+  output logic       [  NumPorts-1:0] opbuf_fetch_link_ok_o,
+  input  logic       [QueueDepth-1:0] seq_data_complete_i,
+
   // lane lookups (a and b), reads (a and b per slice), result writes
   input  logic             [1:0] lanes_opbuf_lookup_valid_i,
   input  slot_lookup_t     [1:0] lanes_opbuf_lookup_i,
@@ -181,6 +188,11 @@ module mpim_opbuf
       .fill_valid_i(fetch_opbuf_fill_valid_i[bank]),
       .fill_i(fetch_opbuf_fill_i[bank]),
       .fill_ready_o(opbuf_fetch_fill_ready_o[bank]),
+      .link_valid_i(fetch_opbuf_link_valid_i[bank]),
+      .link_i(fetch_opbuf_link_i[bank]),
+      .link_done_o(opbuf_fetch_link_done_o[bank]),
+      .link_ok_o(opbuf_fetch_link_ok_o[bank]),
+      .data_complete_i(seq_data_complete_i),
       .flush_valid_i(seq_opbuf_flush_valid_i),
       .flush_cmd_i(seq_opbuf_flush_cmd_i),
       .lane_rd_req_i(lane_rd_req[bank]),

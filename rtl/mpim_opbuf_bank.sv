@@ -22,6 +22,12 @@ module mpim_opbuf_bank
   input  slot_fill_t fill_i,
   output logic       fill_ready_o,
 
+  input  logic                  link_valid_i,
+  input  slot_link_t            link_i,
+  output logic                  link_done_o,
+  output logic                  link_ok_o,
+  input  logic [QueueDepth-1:0] data_complete_i,
+
   input logic     flush_valid_i,
   input cmd_idx_t flush_cmd_i,
 
@@ -508,6 +514,11 @@ module mpim_opbuf_bank
     .access_slot_i(access_slot_q),
     .result_ready_valid_i(result_ready_valid_i),
     .result_ready_slot_i(result_ready_slot_i),
+    .link_valid_i(link_valid_i),
+    .link_i(link_i),
+    .link_done_o(link_done_o),
+    .link_ok_o(link_ok_o),
+    .data_complete_i(data_complete_i),
     .flush_valid_i(flush_valid_i),
     .flush_cmd_i(flush_cmd_i),
     .flush_kill_o(flush_kill),

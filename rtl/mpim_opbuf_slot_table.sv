@@ -18,6 +18,13 @@ module mpim_opbuf_slot_table
   output logic                        alloc_ready_o,
   output logic        [BankSlotW-1:0] alloc_slot_o,
 
+  // links, answered in the cycle after the request, which is held until then
+  input  logic                  link_valid_i,
+  input  slot_link_t            link_i,
+  output logic                  link_done_o,
+  output logic                  link_ok_o,
+  input  logic [QueueDepth-1:0] data_complete_i,
+
   // fills and accesses, one cycle after their grant
   input logic                                  fill_valid_i,
   input logic [  BankSlotW-1:0]                fill_slot_i,
@@ -52,7 +59,10 @@ module mpim_opbuf_slot_table
   localparam int unsigned MapIdxW = QueueIdxW + BankRoundW;
   localparam int unsigned NumMapOperands = 3;
   localparam int unsigned UseCountW = 3;
-  localparam int unsigned ReleaseCountW = $clog2(NumSubBanks + 1);
+  localparam int unsigned NumLinkOperands = 2;
+  localparam int unsigned NumFlushLinks = NumLinkOperands * NumRounds;
+  localparam int unsigned NumEvents = NumSubBanks + NumFlushLinks;
+  localparam int unsigned ReleaseCountW = $clog2(NumEvents + 1);
   localparam int unsigned CmdLsb = BankRoundW;
 
   typedef logic [MapIdxW-1:0] map_idx_t;
@@ -89,11 +99,20 @@ module mpim_opbuf_slot_table
   // slot map, one array per operand
   logic [NumMapOperands-1:0][MapDepth-1:0] map_valid_q;
   logic [BankSlotW-1:0] map_slot_q[NumMapOperands][MapDepth];
+  logic [NumMapOperands-1:0][MapDepth-1:0] map_linked_q;
+
+  // slots that carry a link use, and the link check
+  logic [SlotsPerBank-1:0] linked_q;
+  logic [FreeCountW-1:0] linked_count_q;
+  logic link_fire_q;
+  logic link_stage_q;
+  logic link_hit_q;
+  logic [BankSlotW-1:0] link_slot_q;
 
   // release bookkeeping between the two update stages
   logic [SlotsPerBank-1:0] freed_q;
-  logic [NumSubBanks-1:0] clear_valid_q;
-  map_key_t [NumSubBanks-1:0] clear_key_q;
+  logic [NumEvents-1:0] clear_valid_q;
+  map_key_t [NumEvents-1:0] clear_key_q;
 
   logic result_ready_valid_q;
   logic [BankSlotW-1:0] result_ready_slot_q;
@@ -122,54 +141,77 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // releases, counted per slot and per event
-  logic [NumSubBanks-1:0] release_valid;
+  // Releases are counted per slot and per event. A flushed reader's links are read from the
+  // map as the flush clears it, and their uses are given back one cycle later.
+  logic flush_valid_q;
+  logic [QueueIdxW-1:0] flush_cmd_q;
+  logic [NumFlushLinks-1:0] flush_link_valid_q;
+  logic [NumFlushLinks-1:0][BankSlotW-1:0] flush_link_slot_q;
+  logic [NumEvents-1:0] release_valid;
+  logic [NumEvents-1:0][BankSlotW-1:0] release_slot;
   logic [SlotsPerBank-1:0][ReleaseCountW-1:0] slot_release_count;
-  logic [SlotsPerBank-1:0] slot_freed;
-  logic [NumSubBanks-1:0] event_frees;
-  map_key_t [NumSubBanks-1:0] event_key;
+  logic [NumEvents-1:0] event_frees;
+  map_key_t [NumEvents-1:0] event_key;
 
-  assign release_valid = access_valid_i & ~access_write_i & access_release_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_link_valid_q <= '0;
+      flush_link_slot_q <= '0;
+    end else begin
+      for (int unsigned operand = 0; operand < NumLinkOperands; operand++) begin
+        for (int unsigned round = 0; round < NumRounds; round++) begin
+          map_idx_t index;
+          int unsigned link;
+          index = map_idx_t'({flush_cmd_q, BankRoundW'(round)});
+          link = operand * NumRounds + round;
+          flush_link_valid_q[link] <= flush_valid_q && map_valid_q[operand][index]
+                                   && map_linked_q[operand][index];
+          flush_link_slot_q[link] <= map_slot_q[operand][index];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    release_valid = {flush_link_valid_q, access_valid_i & ~access_write_i & access_release_i};
+    release_slot = {flush_link_slot_q, access_slot_i};
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
       slot_release_count[slot] = '0;
-      for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-        if (release_valid[sub] && (access_slot_i[sub] == BankSlotW'(slot))) begin
+      for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+        if (release_valid[event_index] && (release_slot[event_index] == BankSlotW'(slot))) begin
           slot_release_count[slot] += 1'b1;
         end
       end
-      slot_freed[slot] = (slot_release_count[slot] != '0)
-                      && (use_q[slot] == UseCountW'(slot_release_count[slot]));
     end
   end
 
   // the first event of a slot frees it, so each freed slot is counted once
   always_comb begin
-    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
+    for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
       logic [ReleaseCountW-1:0] same_count;
       logic first;
       same_count = '0;
       first = 1'b1;
-      for (int unsigned other = 0; other < NumSubBanks; other++) begin
-        if (release_valid[other] && (access_slot_i[other] == access_slot_i[sub])) begin
+      for (int unsigned other = 0; other < NumEvents; other++) begin
+        if (release_valid[other] && (release_slot[other] == release_slot[event_index])) begin
           same_count += 1'b1;
-          if (other < sub) begin
+          if (other < event_index) begin
             first = 1'b0;
           end
         end
       end
-      event_frees[sub] = release_valid[sub] && first
-                      && (use_q[access_slot_i[sub]] == UseCountW'(same_count));
-      event_key[sub] = key_q[access_slot_i[sub]];
+      event_frees[event_index] = release_valid[event_index] && first
+          && (use_q[release_slot[event_index]] == UseCountW'(same_count));
+      event_key[event_index] = key_q[release_slot[event_index]];
     end
   end
 
   // Buffered fills of a flushed slot are dropped in the flush cycle. The
   // slots and map entries follow one cycle later, so a lookup granted in the
   // flush cycle, whose state read comes two cycles later, already misses.
-  logic flush_valid_q;
-  logic [QueueIdxW-1:0] flush_cmd_q;
   logic [SlotsPerBank-1:0] flush_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,12 +232,86 @@ module mpim_opbuf_slot_table
   assign unused_flush_cmd = ^flush_cmd_i;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a slot whose owner has left holds no key
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
       flush_kill_o[slot] = flush_valid_i && (state_q[slot] != SlotFree)
+                        && (key_q[slot].operand != OperandNone)
                         && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_i[QueueIdxW-1:0]);
       flush_hit[slot] = flush_valid_q && (state_q[slot] != SlotFree)
+                     && (key_q[slot].operand != OperandNone)
                      && (key_q[slot].index[CmdLsb+:QueueIdxW] == flush_cmd_q);
+    end
+  end
+
+  // Link check. The producer's map entry is read in the request cycle and its slot checked
+  // in the next, where the use is taken. A slot released, flushed or left by its owner in
+  // that cycle, a data-complete producer and a bank at its link cap refuse the link.
+  map_key_t link_producer_key;
+  map_key_t link_reader_key;
+  logic link_keys_valid;
+  logic link_map_hit;
+  logic [BankSlotW-1:0] link_map_slot;
+  logic [SlotsPerBank-1:0] slot_busy;
+  logic [SlotsPerBank-1:0] owner_left;
+  logic link_cap_ok;
+  logic link_fire;
+
+  assign link_producer_key.operand = link_i.producer_operand;
+  assign link_producer_key.index = {link_i.producer[QueueIdxW-1:0],
+                                    link_i.producer_round[BankRoundW-1:0]};
+  assign link_reader_key.operand = link_i.operand;
+  assign link_reader_key.index = {link_i.cmd[QueueIdxW-1:0], link_i.round[BankRoundW-1:0]};
+  assign link_keys_valid = key_in_range(link_i.cmd, link_i.operand, link_i.round)
+                        && key_in_range(link_i.producer, link_i.producer_operand,
+                                        link_i.producer_round)
+                        && (link_i.operand != OperandD);
+
+  always_comb begin
+    link_map_hit  = 1'b0;
+    link_map_slot = '0;
+    for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
+      if (link_producer_key.operand == operand_e'(operand)) begin
+        link_map_hit  = map_valid_q[operand][link_producer_key.index];
+        link_map_slot = map_slot_q[operand][link_producer_key.index];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+      owner_left[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
+                      && (key_q[slot].operand != OperandNone)
+                      && data_complete_i[key_q[slot].index[CmdLsb+:QueueIdxW]];
+      slot_busy[slot] = (slot_release_count[slot] != '0) || flush_hit[slot] || owner_left[slot];
+    end
+  end
+
+  assign link_cap_ok = {1'b0, free_count_q}
+                     > ((FreeCountW + 1)'(SlotReserve) + {1'b0, linked_count_q}
+                        + (FreeCountW + 1)'(link_fire_q));
+  assign link_done_o = link_valid_i && link_stage_q;
+  assign link_ok_o = link_hit_q && link_keys_valid && link_cap_ok
+                  && (state_q[link_slot_q] != SlotFree)
+                  && (key_q[link_slot_q] == link_producer_key)
+                  && !slot_busy[link_slot_q]
+                  && (use_q[link_slot_q] != '1)
+                  && !data_complete_i[link_i.producer[QueueIdxW-1:0]];
+  assign link_fire = link_done_o && link_ok_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_stage_q <= 1'b0;
+      link_hit_q <= 1'b0;
+      link_slot_q <= '0;
+      link_fire_q <= 1'b0;
+    end else begin
+      link_stage_q <= link_valid_i && !link_stage_q;
+      link_fire_q <= link_fire;
+      if (link_valid_i && !link_stage_q) begin
+        link_hit_q <= link_map_hit;
+        link_slot_q <= link_map_slot;
+      end
     end
   end
 
@@ -205,6 +321,10 @@ module mpim_opbuf_slot_table
   logic [SlotsPerBank-1:0] fill_done;
   logic [SlotsPerBank-1:0] result_done;
   logic [SlotsPerBank-1:0] slot_update;
+  logic [SlotsPerBank-1:0] slot_freed;
+  logic [SlotsPerBank-1:0] owner_drop;
+  logic [SlotsPerBank-1:0] slot_kill;
+  logic [SlotsPerBank-1:0] link_add;
   slot_state_e [SlotsPerBank-1:0] state_d;
   use_count_t [SlotsPerBank-1:0] use_d;
 
@@ -214,12 +334,19 @@ module mpim_opbuf_slot_table
                      && (state_q[slot] == SlotFilling);
       result_done[slot] = result_ready_valid_q && (result_ready_slot_q == BankSlotW'(slot))
                        && (state_q[slot] == SlotSourceValid);
+
+      // a flushed owner of a linked slot gives back only its own use
+      owner_drop[slot] = flush_hit[slot] && linked_q[slot];
+      slot_kill[slot] = flush_hit[slot] && !linked_q[slot];
+      link_add[slot] = link_fire && (link_slot_q == BankSlotW'(slot));
+      use_d[slot] = use_q[slot] - UseCountW'(slot_release_count[slot]) - UseCountW'(owner_drop[slot])
+                  + UseCountW'(link_add[slot]);
+      slot_freed[slot] = ((slot_release_count[slot] != '0) || owner_drop[slot]) && (use_d[slot] == '0);
       slot_update[slot] = (alloc_onehot[slot] && alloc_fire) || (slot_release_count[slot] != '0)
-                       || fill_done[slot] || result_done[slot] || flush_hit[slot];
+                       || fill_done[slot] || result_done[slot] || flush_hit[slot] || link_add[slot];
 
       state_d[slot] = state_q[slot];
-      use_d[slot] = use_q[slot] - UseCountW'(slot_release_count[slot]);
-      if (flush_hit[slot]) begin
+      if (slot_kill[slot]) begin
         state_d[slot] = SlotFree;
         use_d[slot]   = '0;
       end else if (alloc_onehot[slot] && alloc_fire) begin
@@ -260,8 +387,36 @@ module mpim_opbuf_slot_table
           ready_on_fill_q[slot] <= alloc_i.ready_on_fill;
           shift_q[slot] <= (alloc_i.operand == OperandB);
           key_q[slot] <= alloc_key;
+        end else if (owner_drop[slot] || owner_left[slot]) begin
+          key_q[slot].operand <= OperandNone;
         end
       end
+    end
+  end
+
+  // link bookkeeping, counted for the cap until the slot is freed
+  logic [FreeCountW-1:0] linked_count;
+
+  always_comb begin
+    linked_count = '0;
+    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+      linked_count += FreeCountW'(linked_q[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      linked_q <= '0;
+      linked_count_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+        if ((alloc_onehot[slot] && alloc_fire) || slot_freed[slot] || slot_kill[slot]) begin
+          linked_q[slot] <= 1'b0;
+        end else if (link_add[slot]) begin
+          linked_q[slot] <= 1'b1;
+        end
+      end
+      linked_count_q <= linked_count;
     end
   end
 
@@ -281,7 +436,7 @@ module mpim_opbuf_slot_table
 
   // free list and map clears, one cycle behind the state
   logic [ FreeCountW-1:0] freed_count;
-  logic [NumSubBanks-1:0] clear_valid_d;
+  logic [  NumEvents-1:0] clear_valid_d;
 
   always_comb begin
     freed_count = '0;
@@ -293,8 +448,9 @@ module mpim_opbuf_slot_table
   // A key allocated again before its old entry is cleared keeps the new
   // entry, so a clear that matches the allocation of its cycle is dropped.
   always_comb begin
-    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-      clear_valid_d[sub] = event_frees[sub] && !(alloc_fire && (alloc_key == event_key[sub]));
+    for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+      clear_valid_d[event_index] = event_frees[event_index]
+                                && !(alloc_fire && (alloc_key == event_key[event_index]));
     end
   end
 
@@ -304,11 +460,11 @@ module mpim_opbuf_slot_table
       clear_valid_q <= '0;
       clear_key_q <= '0;
     end else begin
-      freed_q <= slot_freed | flush_hit;
+      freed_q <= slot_freed | slot_kill;
       clear_valid_q <= clear_valid_d;
-      for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-        if (clear_valid_d[sub]) begin
-          clear_key_q[sub] <= event_key[sub];
+      for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+        if (clear_valid_d[event_index]) begin
+          clear_key_q[event_index] <= event_key[event_index];
         end
       end
     end
@@ -324,8 +480,10 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // slot map
+  // Slot map. The entries of a data-complete command are held clear, which removes the
+  // links of a reader and the entries of an owner whose slot outlived it.
   logic [NumMapOperands-1:0][MapDepth-1:0] map_write;
+  logic [NumMapOperands-1:0][MapDepth-1:0] map_link;
   logic [NumMapOperands-1:0][MapDepth-1:0] map_clear;
 
   always_comb begin
@@ -334,11 +492,14 @@ module mpim_opbuf_slot_table
         map_write[operand][index] = alloc_fire && alloc_key_valid
                                  && (alloc_key.operand == operand_e'(operand))
                                  && (alloc_key.index == map_idx_t'(index));
-        map_clear[operand][index] = flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q));
-        for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-          map_clear[operand][index] |= clear_valid_q[sub]
-                                    && (clear_key_q[sub].operand == operand_e'(operand))
-                                    && (clear_key_q[sub].index == map_idx_t'(index));
+        map_link[operand][index] = link_fire && (link_reader_key.operand == operand_e'(operand))
+                                && (link_reader_key.index == map_idx_t'(index));
+        map_clear[operand][index] = (flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q)))
+                                 || data_complete_i[index>>CmdLsb];
+        for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+          map_clear[operand][index] |= clear_valid_q[event_index]
+                                    && (clear_key_q[event_index].operand == operand_e'(operand))
+                                    && (clear_key_q[event_index].index == map_idx_t'(index));
         end
       end
     end
@@ -346,12 +507,15 @@ module mpim_opbuf_slot_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_valid_q <= '0;
+      map_valid_q  <= '0;
+      map_linked_q <= '0;
     end else begin
       for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
         for (int unsigned index = 0; index < MapDepth; index++) begin
-          if (map_write[operand][index] || map_clear[operand][index]) begin
-            map_valid_q[operand][index] <= map_write[operand][index];
+          if (map_write[operand][index] || map_link[operand][index]
+              || map_clear[operand][index]) begin
+            map_valid_q[operand][index]  <= map_write[operand][index] || map_link[operand][index];
+            map_linked_q[operand][index] <= map_link[operand][index];
           end
         end
       end
@@ -363,6 +527,8 @@ module mpim_opbuf_slot_table
       for (int unsigned index = 0; index < MapDepth; index++) begin
         if (map_write[operand][index]) begin
           map_slot_q[operand][index] <= alloc_slot_o;
+        end else if (map_link[operand][index]) begin
+          map_slot_q[operand][index] <= link_slot_q;
         end
       end
     end

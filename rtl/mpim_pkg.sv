@@ -346,6 +346,27 @@ package mpim_pkg;
     logic last;
   } slot_fill_t;
 
+  // link of a reader's map entry to its producer's result slot
+  typedef struct packed {
+    cmd_idx_t cmd;
+    operand_e operand;
+    round_t round;
+    cmd_idx_t producer;
+    operand_e producer_operand;
+    round_t producer_round;
+  } slot_link_t;
+
+  // sole producer of a source, fixed at accept
+  typedef struct packed {
+    logic valid;
+    cmd_idx_t entry;
+    logic [SectorIdxW+1:0] offset;
+    logic [SectorCntW-1:0] sectors;
+    logic [SectorCntW-1:0] whole;
+    logic home;
+    logic fill;
+  } src_producer_t;
+
   // lanes and writeback to opbuf
   typedef struct packed {
     port_idx_t bank;

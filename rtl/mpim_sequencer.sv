@@ -55,6 +55,7 @@ module mpim_sequencer
 
     // source waits, slot flush, lanes progress
     output logic     [QueueDepth-1:0] seq_src_wait_o,
+    output src_producer_t [QueueDepth-1:0][1:0] seq_src_producer_o,
     output logic                      seq_opbuf_flush_valid_o,
     output cmd_idx_t                  seq_opbuf_flush_cmd_o,
     input  cmd_ptr_t                  lanes_seq_done_ptr_i,
@@ -641,6 +642,7 @@ module mpim_sequencer
   end
 
   mpim_seq_overlap #(
+      .NumPorts(NumPorts),
       .QueueDepth(QueueDepth)
   ) u_overlap (
       .clk_i(clk_i),
@@ -652,13 +654,18 @@ module mpim_sequencer
       .accept_src_check_i({accept_check[OperandB], accept_check[OperandA]}),
       .accept_dst_start_i(accept_info.dst),
       .accept_dst_end_i(accept_end[OperandD]),
+      .accept_opcode_i(accept_info.opcode),
+      .accept_sectors_i(accept_info.num_sectors),
+      .accept_last_whole_i(accept_info.last_bytes[SectorOffW]),
       .enter_valid_i(enter_valid_q),
       .enter_index_i(idx_of(tail_q)),
       .table_dst_i(table_dst),
       .visible_i(visible_q),
+      .run_i(run_q),
       .complete_i(complete_q),
       .host_wait_i(host_seq_wait_i),
-      .src_wait_o(seq_src_wait_o)
+      .src_wait_o(seq_src_wait_o),
+      .src_producer_o(seq_src_producer_o)
   );
 
 endmodule

@@ -163,6 +163,11 @@ module mpim_top
   cmd_ptr_t seq_release_ptr;
   logic [QueueDepth-1:0] seq_data_complete;
   logic [QueueDepth-1:0] seq_src_wait;
+  src_producer_t [QueueDepth-1:0][1:0] seq_src_producer;
+  logic [NumPorts-1:0] fetch_opbuf_link_valid;
+  slot_link_t [NumPorts-1:0] fetch_opbuf_link;
+  logic [NumPorts-1:0] opbuf_fetch_link_done;
+  logic [NumPorts-1:0] opbuf_fetch_link_ok;
   logic [QueueDepth-1:0] host_seq_wait;
   logic seq_opbuf_flush_valid;
   cmd_idx_t seq_opbuf_flush_cmd;
@@ -339,6 +344,7 @@ module mpim_top
     .vp_seq_rec_done_valid_i(vp_seq_rec_done_valid),
     .vp_seq_rec_done_i(vp_seq_rec_done),
     .seq_src_wait_o(seq_src_wait),
+    .seq_src_producer_o(seq_src_producer),
     .seq_opbuf_flush_valid_o(seq_opbuf_flush_valid),
     .seq_opbuf_flush_cmd_o(seq_opbuf_flush_cmd),
     .lanes_seq_done_ptr_i(lanes_seq_done_ptr),
@@ -373,7 +379,12 @@ module mpim_top
     .opbuf_fetch_fill_ready_i(opbuf_fetch_fill_ready),
     .fetch_vp_r_ready_o(fetch_vp_r_ready),
     .regs_fetch_tag_limit_i(regs_fetch_tag_limit),
-    .seq_src_wait_i(seq_src_wait)
+    .seq_src_wait_i(seq_src_wait),
+    .seq_src_producer_i(seq_src_producer),
+    .fetch_opbuf_link_valid_o(fetch_opbuf_link_valid),
+    .fetch_opbuf_link_o(fetch_opbuf_link),
+    .opbuf_fetch_link_done_i(opbuf_fetch_link_done),
+    .opbuf_fetch_link_ok_i(opbuf_fetch_link_ok)
   );
 
   mpim_opbuf #(
@@ -390,6 +401,11 @@ module mpim_top
     .opbuf_fetch_alloc_slot_o(opbuf_fetch_alloc_slot),
     .fetch_opbuf_fill_valid_i(fetch_opbuf_fill_valid),
     .fetch_opbuf_fill_i(fetch_opbuf_fill),
+    .fetch_opbuf_link_valid_i(fetch_opbuf_link_valid),
+    .fetch_opbuf_link_i(fetch_opbuf_link),
+    .opbuf_fetch_link_done_o(opbuf_fetch_link_done),
+    .opbuf_fetch_link_ok_o(opbuf_fetch_link_ok),
+    .seq_data_complete_i(seq_data_complete),
     .lanes_opbuf_lookup_valid_i(lanes_opbuf_lookup_valid),
     .lanes_opbuf_lookup_i(lanes_opbuf_lookup),
     .opbuf_lanes_lookup_ready_o(opbuf_lanes_lookup_ready),

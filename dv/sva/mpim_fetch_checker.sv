@@ -13,6 +13,7 @@ module mpim_fetch_checker
   input cmd_ptr_t                   seq_head_ptr_i,
   input cmd_ptr_t                   seq_tail_ptr_i,
   input logic      [QueueDepth-1:0] seq_src_wait_i,
+  input src_producer_t [QueueDepth-1:0][1:0] seq_src_producer_i,
   input logic      [QueueDepth-1:0] fetch_seq_src_done_o,
   input read_err_t [QueueDepth-1:0] fetch_seq_read_err_o,
 
@@ -28,6 +29,8 @@ module mpim_fetch_checker
   input slot_alloc_t [NumPorts-1:0] fetch_opbuf_alloc_o,
   input logic        [NumPorts-1:0] opbuf_fetch_alloc_ready_i,
   input logic        [NumPorts-1:0] fetch_opbuf_fill_valid_o,
+  input logic        [NumPorts-1:0] fetch_opbuf_link_valid_o,
+  input slot_link_t  [NumPorts-1:0] fetch_opbuf_link_o,
   input slot_fill_t  [NumPorts-1:0] fetch_opbuf_fill_o,
   input logic        [NumPorts-1:0] opbuf_fetch_fill_ready_i,
 
@@ -218,6 +221,37 @@ module mpim_fetch_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_opbuf_alloc_valid_o[port] && (fetch_opbuf_alloc_o[port].operand != OperandD)
       |-> !seq_src_wait_i[alloc_entry]);
+
+    // a sector that a live producer writes is never read from the vault
+    logic ar_producer_writes;
+
+    always_comb begin
+      ar_producer_writes = 1'b0;
+      for (int source = 0; source < 2; source++) begin
+        src_producer_t producer;
+        sector_addr_t first;
+        sector_addr_t offset;
+        producer = seq_src_producer_i[ar_entry][source];
+        first = seq_cmd_table_i[producer.entry[$clog2(QueueDepth)-1:0]].dst;
+        offset = fetch_vp_ar_o[port].sector - first;
+        ar_producer_writes |= producer.valid
+            && ({1'b0, offset} < (SectorAddrW + 1)'(
+                seq_cmd_table_i[producer.entry[$clog2(QueueDepth)-1:0]].num_sectors));
+      end
+    end
+
+    ar_not_produced :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire |-> !ar_producer_writes);
+
+    // links come only from the sole producer of a copy's source a
+    link_from_producer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_opbuf_link_valid_o[port]
+      |-> (fetch_opbuf_link_o[port].operand == OperandA)
+          && (seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode == OpCopy)
+          && (fetch_opbuf_link_o[port].producer
+              == seq_src_producer_i[entry_t'(fetch_opbuf_link_o[port].cmd)][0].entry));
 
     alloc_not_src_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,7 +15,8 @@ module mpim_opbuf_slot_table_checker
   localparam int unsigned KeyW = $bits(operand_e) + MapIdxW,
   localparam int unsigned NumMapOperands = 3,
   localparam int unsigned UseCountW = 3,
-  localparam int unsigned ReleaseCountW = $clog2(NumSubBanks + 1)
+  localparam int unsigned NumEvents = NumSubBanks + 2 * NumRounds,
+  localparam int unsigned ReleaseCountW = $clog2(NumEvents + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -43,7 +44,17 @@ module mpim_opbuf_slot_table_checker
   input logic        [  FreeCountW-1:0]                    free_count_q,
 
   input logic [NumMapOperands-1:0][MapDepth-1:0] map_valid_q,
-  input logic [BankSlotW-1:0] map_slot_q[NumMapOperands][MapDepth]
+  input logic [NumMapOperands-1:0][MapDepth-1:0] map_linked_q,
+  input logic [BankSlotW-1:0] map_slot_q[NumMapOperands][MapDepth],
+
+  // links
+  input logic                    link_fire,
+  input logic [   BankSlotW-1:0] link_slot_q,
+  input logic [        KeyW-1:0] link_producer_key,
+  input slot_link_t              link_i,
+  input logic [  QueueDepth-1:0] data_complete_i,
+  input logic [SlotsPerBank-1:0] linked_q,
+  input logic [SlotsPerBank-1:0] flush_hit
 );
 
   default clocking @(posedge clk_i);
@@ -93,6 +104,7 @@ module mpim_opbuf_slot_table_checker
 
     assert property ($past(flush_valid_i, 2) |-> (state_q[slot] == SlotFree)
                      || (key_q[slot][BankRoundW+:QueueIdxW] != $past(flush_cmd_i[QueueIdxW-1:0], 2))
+                     || (key_q[slot][MapIdxW+:$bits(operand_e)] == OperandNone)
                      || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
     else $error("slot %0d still held by a flushed command", slot);
 
@@ -109,13 +121,53 @@ module mpim_opbuf_slot_table_checker
   assert property (free_count_q == FreeCountW'($countones(free_q)))
   else $error("free count does not match the free list");
 
-  // every valid map entry names a slot that carries its key, so entries are unique
+  // every valid map entry of an owner names a slot that carries its key, so entries are unique
   for (genvar operand = 0; operand < NumMapOperands; operand++) begin : g_operand
     for (genvar index = 0; index < MapDepth; index++) begin : g_index
-      assert property (map_valid_q[operand][index]
+      assert property (map_valid_q[operand][index] && !map_linked_q[operand][index]
                        |-> (key_q[map_slot_q[operand][index]] == {operand_e'(operand), MapIdxW'(index)}))
       else $error("map entry %0d of operand %0d does not match its slot", index, operand);
     end
+  end
+
+  // a link lands on the producer's own allocated slot, before the producer is data-complete
+  assert property (link_fire |-> (state_q[link_slot_q] != SlotFree)
+                                 && (key_q[link_slot_q] == link_producer_key)
+                                 && !data_complete_i[link_i.producer[QueueIdxW-1:0]])
+  else $error("link to a slot that is free or not the producer's");
+
+  assert property (link_fire |-> (slot_release_count[link_slot_q] == '0) && !flush_hit[link_slot_q])
+  else $error("link to a slot released or flushed in the same cycle");
+
+  logic link_fired_q;
+  logic [BankSlotW-1:0] link_slot_seen_q;
+  logic [UseCountW-1:0] link_use_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_fired_q <= 1'b0;
+      link_slot_seen_q <= '0;
+      link_use_before_q <= '0;
+    end else begin
+      link_fired_q <= link_fire;
+      link_slot_seen_q <= link_slot_q;
+      link_use_before_q <= use_q[link_slot_q];
+    end
+  end
+
+  assert property (link_fired_q |-> (state_q[link_slot_seen_q] != SlotFree)
+                                    && (use_q[link_slot_seen_q] == link_use_before_q + 1'b1))
+  else $error("link use not added");
+
+  // a flushed owner of a linked slot leaves the link uses in place
+  for (genvar slot = 0; slot < SlotsPerBank; slot++) begin : g_linked
+    assert property (flush_hit[slot] && linked_q[slot]
+                     && (use_q[slot] > UseCountW'(slot_release_count[slot]) + 1'b1)
+                     |=> (state_q[slot] != SlotFree))
+    else $error("flush freed slot %0d under a link", slot);
+
+    assert property (linked_q[slot] |-> (state_q[slot] != SlotFree))
+    else $error("slot %0d marked linked while free", slot);
   end
 
 endmodule

@@ -31,6 +31,7 @@ module mpim_sequencer_checker
     input cmd_info_t [QueueDepth-1:0] info_q,
     input logic      [QueueDepth-1:0] complete_q,
     input logic      [QueueDepth-1:0] seq_src_wait_o,
+    input src_producer_t [QueueDepth-1:0][1:0] seq_src_producer_o,
     input logic                       seq_opbuf_flush_valid_o,
     input cmd_idx_t                   seq_opbuf_flush_cmd_o,
     input logic      [QueueDepth-1:0] fetch_seq_src_done_i,
@@ -121,38 +122,35 @@ module mpim_sequencer_checker
     return IdxW'(entry) - head_q[IdxW-1:0];
   endfunction
 
-  logic [QueueDepth-1:0] writer_wait;
+  // An older writer that meets a source either sets the range wait, or is the sole writer of
+  // that source and is recorded as its producer, so that the fetch decides per sector.
+  logic [QueueDepth-1:0][1:0][QueueDepth-1:0] writer_meets;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
-      writer_wait[entry] = 1'b0;
       for (int older = 0; older < QueueDepth; older++) begin
-        logic hit;
-        hit = (op_reads_a(
-          info_q[entry].opcode
-        ) && meets(
-          info_q[older].dst,
-          info_q[older].num_sectors,
-          info_q[entry].src_a,
-          info_q[entry].num_sectors
-        )) || (op_reads_b_vector(
-          info_q[entry].opcode, info_q[entry].b_scalar
-        ) && meets(
-          info_q[older].dst,
-          info_q[older].num_sectors,
-          info_q[entry].src_b,
-          info_q[entry].num_sectors
-        ));
-        if (visible_q[older] && !complete_q[older] && (offset(older) < offset(entry)) && hit) begin
-          writer_wait[entry] = 1'b1;
-        end
+        logic live;
+        live = visible_q[older] && !complete_q[older] && (offset(older) < offset(entry));
+        writer_meets[entry][0][older] = live && op_reads_a(info_q[entry].opcode)
+            && meets(info_q[older].dst, info_q[older].num_sectors, info_q[entry].src_a,
+                     info_q[entry].num_sectors);
+        writer_meets[entry][1][older] = live
+            && op_reads_b_vector(info_q[entry].opcode, info_q[entry].b_scalar)
+            && meets(info_q[older].dst, info_q[older].num_sectors, info_q[entry].src_b,
+                     info_q[entry].num_sectors);
       end
     end
   end
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_src_wait
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      visible_q[entry] && run_q[entry] && writer_wait[entry] |-> seq_src_wait_o[entry]);
+    for (genvar source = 0; source < 2; source++) begin : g_source
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        visible_q[entry] && run_q[entry] && (writer_meets[entry][source] != '0)
+        |-> seq_src_wait_o[entry]
+            || (seq_src_producer_o[entry][source].valid
+                && (writer_meets[entry][source]
+                    == (QueueDepth'(1) << seq_src_producer_o[entry][source].entry[IdxW-1:0]))));
+    end
   end
 
   // slot flushes
@@ -255,6 +253,7 @@ bind mpim_sequencer mpim_sequencer_checker #(
     .info_q(info_q),
     .complete_q(complete_q),
     .seq_src_wait_o(seq_src_wait_o),
+    .seq_src_producer_o(seq_src_producer_o),
     .seq_opbuf_flush_valid_o(seq_opbuf_flush_valid_o),
     .seq_opbuf_flush_cmd_o(seq_opbuf_flush_cmd_o),
     .fetch_seq_src_done_i(fetch_seq_src_done_i),

@@ -90,6 +90,7 @@ package mpim_tb_pkg;
   int unsigned vault_latency_max = 80;
   int unsigned vault_stall_pct = 10;
   bit vault_hold_reads;
+  bit vault_hold_responses[NumPorts];
   int unsigned vault_reads_outstanding[NumPorts];
   int unsigned vault_engine_reads_outstanding[NumPorts];
   longint unsigned vault_data_beats;

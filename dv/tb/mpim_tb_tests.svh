@@ -768,6 +768,7 @@ bit test_found;
 `MPIM_TB_TEST(starved_oldest)
 `MPIM_TB_TEST(lower_read_tags)
 `MPIM_TB_TEST(dependent_chains)
+`MPIM_TB_TEST(link_held_producer)
 `MPIM_TB_TEST(partial_producer)
 `MPIM_TB_TEST(stale_column)
 `MPIM_TB_TEST(forward_after_complete)

@@ -28,6 +28,55 @@ task automatic test_dependent_chains();
   end
 endtask
 
+// The producer's write responses are held, so it cannot become data-complete. The reader's
+// writes can leave before the hold ends only through a link to the producer's result.
+function automatic bit written_as_model(logic [39:0] addr, int unsigned length);
+  for (int unsigned offset = 0; offset < length; offset += 32) begin
+    logic [255:0] expected;
+    logic [31:0] known;
+    logic [255:0] actual = image_read(addr + 40'(offset));
+    mpim_model_mem_expect(addr + 40'(offset), expected, known);
+    for (int i = 0; i < 32; i++) begin
+      if (known[i] && actual[i*8+:8] !== expected[i*8+:8]) return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
+task automatic test_link_held_producer();
+  int unsigned half = NumPorts / 2;
+  setup();
+  for (int round = 0; round < 6; round++) begin
+    int unsigned sectors = 1 + round % half;
+    int unsigned length = sectors * 256;
+    logic [39:0] s = alloc(length, 8192);
+    logic [39:0] c = alloc(length, 8192);
+    logic [39:0] d = alloc(length, 8192);
+    logic [39:0] e = alloc(length + half * 256, 8192) + 40'(half * 256);
+    bit written = 1'b0;
+    preload_operand(s, length);
+    preload_operand(c, length);
+    preload_random(d, length);
+    preload_random(e, length);
+    wait_idle();
+    for (int unsigned i = 0; i < sectors; i++) begin
+      vault_hold_responses[(int'(d[39:8]) + i) % NumPorts] = 1'b1;
+    end
+    case (round % 3)
+      0: issue(copy_descriptor(s, d, length));
+      1: issue(make_descriptor(OpFill, TypeU32, 40'(length), 0, 0, 64'(d), random64()));
+      default: issue(add_descriptor(s, c, d, length));
+    endcase
+    issue(copy_descriptor(d, e, length));
+    for (int cycles = 0; cycles < 20000 && !written; cycles++) begin
+      @(posedge clk_i);
+      written = written_as_model(e, length);
+    end
+    if (!written) tb_error($sformatf("round %0d: reader writes held behind the producer", round));
+    foreach (vault_hold_responses[port]) vault_hold_responses[port] = 1'b0;
+  end
+endtask
+
 // partial producers followed by whole-sector readers
 task automatic test_partial_producer();
   setup();

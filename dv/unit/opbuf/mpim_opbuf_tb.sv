@@ -41,6 +41,11 @@ module mpim_opbuf_tb;
   slot_fill_t       [     NumPorts-1:0] fill;
   logic             [     NumPorts-1:0] fill_ready;
   logic                                 flush_valid;
+  logic       [NumPorts-1:0]            link_valid;
+  slot_link_t [NumPorts-1:0]            link_req;
+  logic       [NumPorts-1:0]            link_done;
+  logic       [NumPorts-1:0]            link_ok;
+  logic       [QueueDepth-1:0]          data_complete;
   cmd_idx_t                             flush_cmd;
   logic             [              1:0] lane_lookup_valid;
   slot_lookup_t     [              1:0] lane_lookup;
@@ -82,6 +87,11 @@ module mpim_opbuf_tb;
     .opbuf_fetch_alloc_slot_o(alloc_slot),
     .fetch_opbuf_fill_valid_i(fill_valid),
     .fetch_opbuf_fill_i(fill),
+    .fetch_opbuf_link_valid_i(link_valid),
+    .fetch_opbuf_link_i(link_req),
+    .opbuf_fetch_link_done_o(link_done),
+    .opbuf_fetch_link_ok_o(link_ok),
+    .seq_data_complete_i(data_complete),
     .lanes_opbuf_lookup_valid_i(lane_lookup_valid),
     .lanes_opbuf_lookup_i(lane_lookup),
     .opbuf_lanes_lookup_ready_o(lane_lookup_ready),
@@ -441,6 +451,9 @@ module mpim_opbuf_tb;
     gather();
 
     flush_valid = 1'b0;
+    link_valid = '0;
+    link_req = '0;
+    data_complete = '0;
     flush_cmd = '0;
     if (flush_sel < 0 && !directed && chance(1) && chance(30)) begin
       flush_sel = $urandom_range(QueueDepth - 1);
@@ -588,6 +601,9 @@ module mpim_opbuf_tb;
     fill_valid = '0;
     fill = '0;
     flush_valid = 1'b0;
+    link_valid = '0;
+    link_req = '0;
+    data_complete = '0;
     flush_cmd = '0;
     lane_lookup_valid = '0;
     lane_lookup = '0;
@@ -1042,6 +1058,305 @@ module mpim_opbuf_tb;
     directed = 1'b0;
   endtask
 
+
+  // Link cases on bank 0, driven at the ports without the random model. Expected outcomes
+  // follow the link rules: a link lands only on the producer's allocated slot before it is
+  // data-complete, holds the slot through releases and flushes of the producer, and gives its
+  // use back when the reader reads with release or is flushed.
+  logic [QueueDepth-1:0] link_complete;
+  int seen_link_grant;
+  int seen_link_refusal;
+
+  task automatic link_idle();
+    drive_idle();
+    data_complete = link_complete;
+  endtask
+
+  task automatic link_clock();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic link_alloc(int cmd, int round, bit ready_on_fill, output int slot,
+                            input operand_e operand = OperandA);
+    link_idle();
+    alloc_valid[0] = 1'b1;
+    alloc[0].cmd = cmd_idx_t'(cmd);
+    alloc[0].operand = operand;
+    alloc[0].round = round_t'(round);
+    alloc[0].use_reserve = 1'b1;
+    alloc[0].ready_on_fill = ready_on_fill;
+    slot = -1;
+    for (int tries = 0; tries < 20 && slot < 0; tries++) begin
+      #1;
+      if (alloc_ready[0]) slot = int'(alloc_slot[0]);
+      link_clock();
+    end
+    check(slot >= 0, $sformatf("link case: allocation of command %0d refused", cmd));
+    link_idle();
+  endtask
+
+  task automatic link_fill(int slot, output beat_data_t data[Beats]);
+    for (int beat = 0; beat < Beats; beat++) begin
+      bit taken = 1'b0;
+      data[beat] = random_beat();
+      link_idle();
+      fill_valid[0] = 1'b1;
+      fill[0].slot = slot_idx_t'(slot);
+      fill[0].beat = beat_idx_t'(beat);
+      fill[0].data = data[beat];
+      fill[0].last = (beat == Beats - 1);
+      for (int tries = 0; tries < 20 && !taken; tries++) begin
+        #1;
+        taken = fill_ready[0];
+        link_clock();
+      end
+      check(taken, "link case: fill not taken");
+    end
+    link_idle();
+    repeat (4) link_clock();
+  endtask
+
+  task automatic link_request(int reader, int round, int producer, int producer_round,
+                              bit flush_producer, output bit ok);
+    bit done = 1'b0;
+    ok = 1'b0;
+    link_idle();
+    link_valid[0] = 1'b1;
+    link_req[0].cmd = cmd_idx_t'(reader);
+    link_req[0].operand = OperandA;
+    link_req[0].round = round_t'(round);
+    link_req[0].producer = cmd_idx_t'(producer);
+    link_req[0].producer_operand = OperandA;
+    link_req[0].producer_round = round_t'(producer_round);
+    if (flush_producer) begin
+      flush_valid = 1'b1;
+      flush_cmd = cmd_idx_t'(producer);
+    end
+    #1;
+    check(!link_done[0], "link case: answer in the request cycle");
+    link_clock();
+    flush_valid = 1'b0;
+    done = link_done[0];
+    ok = link_ok[0];
+    check(done, "link case: no answer in the cycle after the request");
+    link_clock();
+    link_idle();
+    link_clock();
+    if (ok) seen_link_grant++;
+    else seen_link_refusal++;
+  endtask
+
+  task automatic link_lookup(int cmd, int round, output slot_lookup_rsp_t answer);
+    bit granted = 1'b0;
+    link_idle();
+    wb_lookup_valid[0] = 1'b1;
+    wb_lookup[0].bank = '0;
+    wb_lookup[0].cmd = cmd_idx_t'(cmd);
+    wb_lookup[0].operand = OperandA;
+    wb_lookup[0].round = round_t'(round);
+    for (int tries = 0; tries < 20 && !granted; tries++) begin
+      #1;
+      granted = wb_lookup_ready[0];
+      link_clock();
+    end
+    link_idle();
+    answer = '0;
+    for (int tries = 0; tries < 10; tries++) begin
+      #1;
+      if (wb_lookup_rsp_valid[0]) begin
+        answer = wb_lookup_rsp[0];
+        break;
+      end
+      link_clock();
+    end
+    check(granted, "link case: lookup not granted");
+    repeat (2) link_clock();
+  endtask
+
+  task automatic link_read(int slot, bit release_use, output beat_data_t data[Beats]);
+    for (int beat = 0; beat < Beats; beat++) begin
+      bit granted = 1'b0;
+      bit returned = 1'b0;
+      link_idle();
+      wb_rd_valid[0] = 1'b1;
+      wb_rd[0].bank = '0;
+      wb_rd[0].slot = slot_idx_t'(slot);
+      wb_rd[0].beat = beat_idx_t'(beat);
+      wb_rd[0].release_use = release_use && (beat == Beats - 1);
+      for (int tries = 0; tries < 20 && !granted; tries++) begin
+        #1;
+        granted = wb_rd_ready[0];
+        link_clock();
+      end
+      link_idle();
+      data[beat] = '0;
+      for (int tries = 0; tries < 10 && !returned; tries++) begin
+        #1;
+        if (wb_rd_rvalid[0]) begin
+          returned = 1'b1;
+          data[beat] = wb_rd_data[0];
+        end
+        link_clock();
+      end
+      check(granted && returned, "link case: writeback read not served");
+    end
+    repeat (4) link_clock();
+  endtask
+
+  function automatic void link_expect(slot_lookup_rsp_t answer, bit hit, int slot,
+                                      slot_state_e state, string what);
+    check(answer.hit == hit && (!hit || (int'(answer.slot) == slot && answer.state == state)),
+          $sformatf("link case %s: lookup hit %0b slot %0d state %0d, expected hit %0b slot %0d state %0d",
+                    what, answer.hit, answer.slot, answer.state, hit, slot, state));
+  endfunction
+
+  task automatic link_cases();
+    int producer_slot;
+    int other_slot;
+    int filler;
+    bit ok;
+    beat_data_t written[Beats];
+    beat_data_t read_back[Beats];
+    slot_lookup_rsp_t answer;
+
+    directed = 1'b1;
+    link_complete = '0;
+    in_reset(3);
+    link_idle();
+    link_clock();
+
+    // grant, read through the link, producer releases first
+    link_alloc(0, 0, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 0, 0, 0, 1'b0, ok);
+    check(ok, "link case: link to a filled result slot refused");
+    link_lookup(1, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "linked entry");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(1, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link holds the slot");
+    link_read(producer_slot, 1'b1, read_back);
+    check(read_back == written, "link case: reader read other data than the producer's result");
+    link_lookup(1, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "slot freed by the last use");
+
+    // a linked reader sees the producer's state, source-valid until the result is ready
+    link_alloc(2, 0, 1'b0, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(3, 0, 2, 0, 1'b0, ok);
+    check(ok, "link case: link to a source-valid slot refused");
+    link_lookup(3, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotSourceValid, "link before the result");
+
+    // refusals: producer data-complete, producer without a slot, producer flushed in the check
+    link_read(producer_slot, 1'b1, read_back);
+    link_complete[2] = 1'b1;
+    link_request(1, 1, 2, 0, 1'b0, ok);
+    check(!ok, "link case: link to a data-complete producer granted");
+    link_complete[2] = 1'b0;
+    link_request(1, 2, 2, 5, 1'b0, ok);
+    check(!ok, "link case: link to a producer without a slot granted");
+    link_alloc(0, 1, 1'b1, other_slot);
+    link_fill(other_slot, written);
+    link_request(1, 3, 0, 1, 1'b1, ok);
+    check(!ok, "link case: link in the flush cycle of its producer granted");
+    link_lookup(0, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "flushed producer without links");
+
+    // the producer left at data-complete, the reader's entry still reaches the slot
+    link_lookup(3, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotSourceValid, "link after the producer left");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(3, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "slot freed by its last link");
+
+    // a flushed reader gives its link use back and leaves the producer's slot
+    link_alloc(0, 2, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 4, 0, 2, 1'b0, ok);
+    check(ok, "link case: second link refused");
+    link_idle();
+    flush_valid = 1'b1;
+    flush_cmd = cmd_idx_t'(1);
+    link_clock();
+    link_idle();
+    repeat (4) link_clock();
+    link_lookup(1, 4, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "flushed reader");
+    link_lookup(0, 2, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after the reader flush");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(0, 2, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after the reader flush");
+
+    // a flushed producer leaves a linked slot, a new slot of its key is flushed alone
+    link_alloc(2, 1, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(3, 1, 2, 1, 1'b0, ok);
+    check(ok, "link case: third link refused");
+    link_idle();
+    flush_valid = 1'b1;
+    flush_cmd = cmd_idx_t'(2);
+    link_clock();
+    link_idle();
+    repeat (4) link_clock();
+    link_lookup(2, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "flushed producer");
+    link_lookup(3, 1, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after its producer flush");
+    link_alloc(2, 1, 1'b1, other_slot);
+    check(other_slot != producer_slot, "link case: linked slot allocated again");
+    link_idle();
+    flush_valid = 1'b1;
+    flush_cmd = cmd_idx_t'(2);
+    link_clock();
+    link_idle();
+    repeat (4) link_clock();
+    link_lookup(3, 1, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after a second flush");
+    link_read(producer_slot, 1'b1, read_back);
+    check(read_back == written, "link case: flushed producer's result lost");
+    link_lookup(3, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "orphan freed by its reader");
+
+    // a data-complete reader's link entry is cleared
+    link_alloc(0, 3, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 5, 0, 3, 1'b0, ok);
+    check(ok, "link case: fourth link refused");
+    link_read(producer_slot, 1'b1, read_back);
+    link_complete[1] = 1'b1;
+    link_idle();
+    repeat (2) link_clock();
+    link_complete[1] = 1'b0;
+    link_lookup(1, 5, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "data-complete reader");
+    link_lookup(0, 3, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after its reader left");
+    link_read(producer_slot, 1'b1, read_back);
+
+    // cap: a link needs more free slots than the reserve plus the linked slots
+    link_alloc(2, 2, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    for (int slot = 0; slot < int'(SlotsPerBank) - int'(SlotReserve) - 2; slot++) begin
+      int key = slot % NumRounds;
+      int group = slot / NumRounds;
+      link_alloc(group % 2 == 0 ? 3 : 0, key, 1'b0, filler, group < 2 ? OperandD : OperandB);
+    end
+    link_request(1, 6, 2, 2, 1'b0, ok);
+    check(ok, "link case: link with one slot above the reserve refused");
+    link_request(1, 7, 2, 2, 1'b0, ok);
+    check(!ok, "link case: link past the cap granted");
+
+    link_idle();
+    repeat (4) link_clock();
+    check(seen_link_grant >= 5 && seen_link_refusal >= 4, "link cases not all exercised");
+    $display("links: %0d granted, %0d refused", seen_link_grant, seen_link_refusal);
+    in_reset(3);
+    directed = 1'b0;
+  endtask
+
   initial begin
     begin
       int unsigned seed = Seed;
@@ -1092,6 +1407,8 @@ module mpim_opbuf_tb;
       $display("congruent stream: latency %0d refused %0d, latency %0d refused %0d",
                StreamLatency, refused_odd, StreamLatency + 1, refused_even);
     end
+
+    link_cases();
 
     check(seen_fill_backpressure > 0, "fill backpressure not exercised");
     check(seen_fill_blocked > 0, "fill behind a lane access not exercised");
