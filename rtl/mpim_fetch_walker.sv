@@ -323,7 +323,8 @@ module mpim_fetch_walker
   logic link_answer;
   logic link_load;
 
-  assign visit_source_live = fetch_entry_producer_i[cur_q.entry][visit_operand.operand == OperandB].valid;
+  assign visit_source_live =
+      fetch_entry_producer_i[cur_q.entry][visit_operand.operand == OperandB].valid;
   assign visit_producer = visit_operand.producer;
   assign visit_producer_sector = producer_offset_t'(visit_sector) + visit_producer.offset;
   assign visit_held = visit_source_live && !cur_q.fill && !visit_producer_sector[SectorIdxW+1]

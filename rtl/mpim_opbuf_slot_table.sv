@@ -339,9 +339,10 @@ module mpim_opbuf_slot_table
       owner_drop[slot] = flush_hit[slot] && linked_q[slot];
       slot_kill[slot] = flush_hit[slot] && !linked_q[slot];
       link_add[slot] = link_fire && (link_slot_q == BankSlotW'(slot));
-      use_d[slot] = use_q[slot] - UseCountW'(slot_release_count[slot]) - UseCountW'(owner_drop[slot])
-                  + UseCountW'(link_add[slot]);
-      slot_freed[slot] = ((slot_release_count[slot] != '0) || owner_drop[slot]) && (use_d[slot] == '0);
+      use_d[slot] = use_q[slot] - UseCountW'(slot_release_count[slot])
+                  - UseCountW'(owner_drop[slot]) + UseCountW'(link_add[slot]);
+      slot_freed[slot] = ((slot_release_count[slot] != '0) || owner_drop[slot])
+                      && (use_d[slot] == '0);
       slot_update[slot] = (alloc_onehot[slot] && alloc_fire) || (slot_release_count[slot] != '0)
                        || fill_done[slot] || result_done[slot] || flush_hit[slot] || link_add[slot];
 

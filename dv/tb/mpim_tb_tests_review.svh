@@ -54,11 +54,13 @@ task automatic test_link_held_producer();
     logic [39:0] d = alloc(length, 8192);
     logic [39:0] e = alloc(length + half * 256, 8192) + 40'(half * 256);
     bit written = 1'b0;
+    int unsigned accepted;
     preload_operand(s, length);
     preload_operand(c, length);
     preload_random(d, length);
     preload_random(e, length);
     wait_idle();
+    accepted = mpim_model_record_count();
     for (int unsigned i = 0; i < sectors; i++) begin
       vault_hold_responses[(int'(d[39:8]) + i) % NumPorts] = 1'b1;
     end
@@ -68,6 +70,9 @@ task automatic test_link_held_producer();
       default: issue(add_descriptor(s, c, d, length));
     endcase
     issue(copy_descriptor(d, e, length));
+
+    // the model knows the reader's result once both descriptors are accepted
+    while (mpim_model_record_count() < accepted + 2) @(posedge clk_i);
     for (int cycles = 0; cycles < 20000 && !written; cycles++) begin
       @(posedge clk_i);
       written = written_as_model(e, length);

@@ -269,7 +269,8 @@ module mpim_tb_vault
       end
 
       if (!response_held) begin
-        automatic int selected = vault_hold_responses[port_index_i] || stall() ? -1 : pick(responses);
+        automatic bit hold = vault_hold_responses[port_index_i] || stall();
+        automatic int selected = hold ? -1 : pick(responses);
         response_selected = selected;
         if (selected >= 0) begin
           bvalid <= 1'b1;

@@ -1077,6 +1077,16 @@ module mpim_opbuf_tb;
     #1;
   endtask
 
+  // a command is data-complete before its entry is used again
+  task automatic link_retire(int cmd);
+    link_complete[cmd] = 1'b1;
+    link_idle();
+    repeat (2) link_clock();
+    link_complete[cmd] = 1'b0;
+    link_idle();
+    link_clock();
+  endtask
+
   task automatic link_alloc(int cmd, int round, bit ready_on_fill, output int slot,
                             input operand_e operand = OperandA);
     link_idle();
@@ -1240,6 +1250,8 @@ module mpim_opbuf_tb;
     check(read_back == written, "link case: reader read other data than the producer's result");
     link_lookup(1, 0, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "slot freed by the last use");
+    link_retire(0);
+    link_retire(1);
 
     // a linked reader sees the producer's state, source-valid until the result is ready
     link_alloc(2, 0, 1'b0, producer_slot);
@@ -1263,6 +1275,8 @@ module mpim_opbuf_tb;
     check(!ok, "link case: link in the flush cycle of its producer granted");
     link_lookup(0, 1, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "flushed producer without links");
+    link_retire(0);
+    link_retire(1);
 
     // the producer left at data-complete, the reader's entry still reaches the slot
     link_lookup(3, 0, answer);
@@ -1270,6 +1284,7 @@ module mpim_opbuf_tb;
     link_read(producer_slot, 1'b1, read_back);
     link_lookup(3, 0, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "slot freed by its last link");
+    link_retire(3);
 
     // a flushed reader gives its link use back and leaves the producer's slot
     link_alloc(0, 2, 1'b1, producer_slot);
@@ -1289,6 +1304,8 @@ module mpim_opbuf_tb;
     link_read(producer_slot, 1'b1, read_back);
     link_lookup(0, 2, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "producer release after the reader flush");
+    link_retire(0);
+    link_retire(1);
 
     // a flushed producer leaves a linked slot, a new slot of its key is flushed alone
     link_alloc(2, 1, 1'b1, producer_slot);
@@ -1305,6 +1322,9 @@ module mpim_opbuf_tb;
     link_expect(answer, 1'b0, 0, SlotFree, "flushed producer");
     link_lookup(3, 1, answer);
     link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after its producer flush");
+    link_retire(2);
+    link_lookup(3, 1, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after its producer retired");
     link_alloc(2, 1, 1'b1, other_slot);
     check(other_slot != producer_slot, "link case: linked slot allocated again");
     link_idle();
@@ -1319,6 +1339,8 @@ module mpim_opbuf_tb;
     check(read_back == written, "link case: flushed producer's result lost");
     link_lookup(3, 1, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "orphan freed by its reader");
+    link_retire(2);
+    link_retire(3);
 
     // a data-complete reader's link entry is cleared
     link_alloc(0, 3, 1'b1, producer_slot);
@@ -1335,6 +1357,9 @@ module mpim_opbuf_tb;
     link_lookup(0, 3, answer);
     link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after its reader left");
     link_read(producer_slot, 1'b1, read_back);
+    link_lookup(0, 3, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after its reader left");
+    link_retire(0);
 
     // cap: a link needs more free slots than the reserve plus the linked slots
     link_alloc(2, 2, 1'b1, producer_slot);
