@@ -284,6 +284,7 @@ module mpim_fetch_walker
   logic cur_drop;
   logic visit_step;
   logic link_step;
+  logic alloc_free;
 
   assign cur_run = fetch_entry_run_i[cur_q.entry];
   assign cur_wait = seq_src_wait_i[cur_q.entry] && !cur_q.fill;
@@ -392,7 +393,6 @@ module mpim_fetch_walker
   slot_alloc_t alloc_q;
   alloc_side_t alloc_side_q;
   logic alloc_fire;
-  logic alloc_free;
   logic alloc_run;
   logic alloc_used;
   logic resource_ready;
