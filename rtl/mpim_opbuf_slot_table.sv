@@ -489,19 +489,21 @@ module mpim_opbuf_slot_table
 
   always_comb begin
     for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
+      map_clear[operand] = '0;
+      for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+        if (clear_valid_q[event_index]
+            && (clear_key_q[event_index].operand == operand_e'(operand))) begin
+          map_clear[operand] |= MapDepth'(1) << clear_key_q[event_index].index;
+        end
+      end
       for (int unsigned index = 0; index < MapDepth; index++) begin
         map_write[operand][index] = alloc_fire && alloc_key_valid
                                  && (alloc_key.operand == operand_e'(operand))
                                  && (alloc_key.index == map_idx_t'(index));
         map_link[operand][index] = link_fire && (link_reader_key.operand == operand_e'(operand))
                                 && (link_reader_key.index == map_idx_t'(index));
-        map_clear[operand][index] = (flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q)))
-                                 || data_complete_i[index>>CmdLsb];
-        for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
-          map_clear[operand][index] |= clear_valid_q[event_index]
-                                    && (clear_key_q[event_index].operand == operand_e'(operand))
-                                    && (clear_key_q[event_index].index == map_idx_t'(index));
-        end
+        map_clear[operand][index] |= (flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q)))
+                                  || data_complete_i[index>>CmdLsb];
       end
     end
   end
