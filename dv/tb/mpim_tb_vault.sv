@@ -284,7 +284,8 @@ module mpim_tb_vault
       end
 
       if (!response_held) begin
-        automatic int selected = stall() ? -1 : pick(responses, 1'b1);
+        automatic bit hold = vault_hold_responses[port_index_i] || stall();
+        automatic int selected = hold ? -1 : pick(responses, 1'b1);
         response_selected = selected;
         if (selected >= 0) begin
           bvalid <= 1'b1;
