@@ -75,9 +75,8 @@ module mpim_lanes_slice
     fp_flags_t  flags;
   } slice_result_t;
 
-  function automatic beat_data_t replicate_scalar(logic [63:0] scalar, etype_e etype);
-    return type_is_wide(etype) ? beat_data_t'({(VaultDataW / 64) {scalar}}) :
-        beat_data_t'({(VaultDataW / 32) {scalar[31:0]}});
+  function automatic logic [63:0] widen_scalar(logic [63:0] scalar, etype_e etype);
+    return type_is_wide(etype) ? scalar : {2{scalar[31:0]}};
   endfunction
 
   // space in every queue below is guaranteed by the dispatcher credit, the checker asserts it
@@ -112,7 +111,9 @@ module mpim_lanes_slice
   assign skew_op.etype = skew_slice_etype_i;
   assign skew_op.cond = skew_slice_cond_i;
   assign skew_op.b_vector = skew_slice_b_vector_i;
-  assign skew_op.scalar = skew_slice_scalar_i;
+  // the scalar enters the queue already repeated to 64 bits, so no type select sits between the
+  // queue and the fma operand inputs
+  assign skew_op.scalar = widen_scalar(skew_slice_scalar_i, skew_slice_etype_i);
   assign skew_op.a_ref = skew_slice_a_ref_i;
 
   mpim_fifo #(
@@ -265,7 +266,7 @@ module mpim_lanes_slice
   beat_data_t b_operand;
 
   // scalar b, replicated at the element width
-  assign scalar_operand = replicate_scalar(op.scalar, op.etype);
+  assign scalar_operand = beat_data_t'({(VaultDataW / 64) {op.scalar}});
   assign b_operand = op.b_vector ? b_data : scalar_operand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,7 +294,7 @@ module mpim_lanes_slice
     end
   end
 
-  assign scalar_beat = replicate_scalar(scalar_q, etype_q);
+  assign scalar_beat = beat_data_t'({(VaultDataW / 64) {scalar_q}});
 
   // stages 2 and 3: integer alu
   beat_data_t alu_result;
