@@ -65,15 +65,14 @@ module mpim_wb_sender
   localparam int unsigned LastBeat = BeatsPerSector - 1;
 
   // AW waits until all eight buffer reads of its sector are granted, so W
-  // never waits for a beat. Bursts leave back to back only if the next
-  // sector's reads are all granted while the current one still holds its
-  // beats, which takes ten beats of buffer, and two more let reads lose their
-  // sub-bank to fills and lane accesses. A read latency past eight cycles
-  // delays AW, and grows the buffer, by the excess.
+  // never waits for a beat. The buffer holds two sectors, so the next
+  // sector's reads can all be granted while the current burst still holds
+  // every beat, even when reads lose their sub-bank to fills and lane
+  // accesses. A read latency past eight cycles delays AW, and grows the
+  // buffer, by the excess.
   localparam int unsigned GrantDelay = (BufReadLatency > BeatsPerSector)
                                        ? BufReadLatency - BeatsPerSector : 0;
-  localparam int unsigned RefusalSlack = 2;
-  localparam int unsigned BufferBeats = BeatsPerSector + 2 + GrantDelay + RefusalSlack;
+  localparam int unsigned BufferBeats = 2 * BeatsPerSector + GrantDelay;
   localparam int unsigned CreditW = $clog2(BufferBeats + 1);
   localparam int unsigned SectorCountW = $clog2(SectorQueue + 1);
   localparam int unsigned FullBeatsW = BeatIdxW + 1;
