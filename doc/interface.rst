@@ -565,8 +565,9 @@ Lanes active                            >= 90%    LANES_ACTIVE over the cycles f
                                                   cycles, also with 8 KiB aligned operands
 Vault data-beat slots carrying data     >= 85%    R and W data beats over all ports divided by
                                                   32 times the cycles from the first read beat
-                                                  to the last write beat, on a stream of
-                                                  16 KiB copies with the ring on a data port
+                                                  to the last beat of a sector write, on a
+                                                  stream of 16 KiB copies with the ring on a
+                                                  data port
 Added latency of a host read            <= 4      host AR accept to first R beat, minus the
 with no hazard                          cycles    vault port's AR accept to first R beat,
                                                   idle and under full engine load
@@ -574,3 +575,10 @@ Host share of a vault port              >= 1/8    host data beats over all data 
                                                   port, under full engine load, with host
                                                   reads and writes of 64 B and of 256 B
 ======================================= ========= =========================================
+
+The lane window is bounded at the ports by the first R beat of the first
+command's later operand sector and the last W beat of an engine sector
+write, which contain the first operand beat into the lanes and the last
+result beat out. The completion record of the last command follows its
+write responses, so it lies outside both windows. The tests also print each
+figure with the window running to that record.

@@ -6,6 +6,8 @@ longint unsigned port_rready_low[NumPorts];
 longint unsigned all_beats;
 longint unsigned first_read_beat;
 longint unsigned last_write_beat;
+longint unsigned last_sector_write_beat;
+longint unsigned beats_to_last_sector_write;
 bit read_beat_seen;
 logic [5:0] port_write_ids[NumPorts][$];
 
@@ -87,8 +89,11 @@ always @(posedge clk_i) begin
           else port_engine_beats[port]++;
           all_beats++;
           last_write_beat = cycle;
+          if (port_write_ids[port].size() > 0 && port_write_ids[port][0] == 6'h00)
+            last_sector_write_beat = cycle;
         end
       end
+      if (last_sector_write_beat == cycle) beats_to_last_sector_write = all_beats;
     end
 
     for (int port = 0; port < NumPorts; port++)
@@ -108,6 +113,8 @@ function automatic void clear_measurements();
   read_beat_seen = 1'b0;
   first_read_beat = 0;
   last_write_beat = 0;
+  last_sector_write_beat = 0;
+  beats_to_last_sector_write = 0;
 endfunction
 
 function automatic void report_target(string name, real figure, real limit, bit at_least);
@@ -162,11 +169,16 @@ task automatic test_target_lanes();
       sector_first_beat[a0[39:8]] : sector_first_beat[b0[39:8]];
   foreach (port_rready_low[port])
   if (port_rready_low[port] > most_rready_low) most_rready_low = port_rready_low[port];
-  $display("LANES_ACTIVE %0d, LANES_OPERAND_WAIT %0d, window %0d to %0d, most RREADY-low cycles %0d",
-           lanes_active, operand_wait, start, last_write_beat, most_rready_low);
+  // the window runs to the last result beat out of the lanes, which the ports bound by the last
+  // beat of an engine sector write; the completion records after it are not lane data
+  $display("LANES_ACTIVE %0d, LANES_OPERAND_WAIT %0d, window %0d to %0d, last record beat %0d, most RREADY-low cycles %0d",
+           lanes_active, operand_wait, start, last_sector_write_beat, last_write_beat,
+           most_rready_low);
   if (lanes_active < 24 * 64) tb_error($sformatf("LANES_ACTIVE %0d below %0d sectors",
                                                  lanes_active, 24 * 64));
-  figure = real'(lanes_active) / real'(last_write_beat - start + 1);
+  $display("MEASURE lanes_active_to_last_record %0.4f",
+           real'(lanes_active) / real'(last_write_beat - start + 1));
+  figure = real'(lanes_active) / real'(last_sector_write_beat - start + 1);
   report_target(align == 8192 ? "lanes_active_aligned" : "lanes_active", figure, 0.90, 1'b1);
 endtask
 
@@ -181,8 +193,15 @@ task automatic test_target_copy();
   repeat (48) operation(OpCopy, TypeU32, 16384);
   wait_idle();
   measure_on = 1'b0;
-  figure = real'(all_beats) / (32.0 * real'(last_write_beat - first_read_beat + 1));
-  $display("%0d beats from cycle %0d to %0d", all_beats, first_read_beat, last_write_beat);
+  // the window ends with the last sector write; the record of the last command follows its
+  // write responses and is reported apart
+  figure = real'(beats_to_last_sector_write) /
+      (32.0 * real'(last_sector_write_beat - first_read_beat + 1));
+  $display("%0d beats from cycle %0d to the last sector write beat at %0d, %0d to the last record beat at %0d",
+           beats_to_last_sector_write, first_read_beat, last_sector_write_beat, all_beats,
+           last_write_beat);
+  $display("MEASURE copy_beat_slots_to_last_record %0.4f",
+           real'(all_beats) / (32.0 * real'(last_write_beat - first_read_beat + 1)));
   report_target("copy_beat_slots", figure, 0.85, 1'b1);
 endtask
 
