@@ -228,13 +228,15 @@ all eight buffer reads of its sector are granted, so W never waits for a
 beat, and the last sector of a command gets WSTRB only for bytes within
 the length.
 
-The W buffer holds ``BeatsPerSector + 4 + max(0, BufReadLatency - 8)``
-beats, 12 at the current latency. Bursts leave back to back only if the
+The W buffer holds ``2 * BeatsPerSector + max(0, BufReadLatency - 8)``
+beats, 16 at the current latency. Bursts leave back to back only if the
 next sector's eight reads are all granted while the current burst still
-holds its beats. The credit return and the AW register take two beats of
-that, and the last two let reads lose their sub-bank to lane accesses and
-fills without opening a gap. The buffer is flops because it is written and
-read in the same cycle and the only 256-bit macro has a single port.
+holds its beats. With room for two sectors those reads never wait for the
+current burst to drain, so a read that loses its sub-bank to a lane access
+or a fill for a few cycles does not open a gap. With 12 beats the W-gap
+test lost one beat slot in this way. The buffer is flops because it is
+written and read in the same cycle and the only 256-bit macro has a single
+port.
 
 Write responses return in order per port and are matched to entry and
 sector through a 32-entry FIFO. ``wb_seq_write_done[e]`` is high when every
@@ -244,30 +246,79 @@ response sets ``wb_seq_write_err[e]`` with the lowest failing sector.
 Source waits and forwarding
 ---------------------------
 
-A source sector whose youngest earlier writer is a queued command is read
-from memory after that command is data-complete. The wait is decided on
-whole command ranges (``seq_src_wait``), so a command waits for every
-older command whose destination range meets one of its source ranges, and
-for earlier host accesses that meet its ranges (``host_seq_wait``).
+A source sector whose youngest earlier writer is a queued command is either
+linked to that command's result in the buffer or read from memory after
+that command is data-complete. The fetch walker chooses per sector, from a
+producer that the sequencer records at accept.
 
-Forwarding from an older command's result in the buffer is not built. The
-rules that it will follow, including the fixes of the second design review
-and of the Murphi models, are these.
+The last accept stage compares each source range with the destination of
+every visible entry that is not data-complete. A source that meets exactly
+one such entry, and that entry runs, records it in
+``seq_src_producer[e][s]``. Any other overlap sets the entry's row of the
+wait mask, and ``seq_src_wait`` then holds the whole command as before.
+Host waits are also held on whole ranges.
 
-* The producer of a source sector is fixed when the reader is accepted: the
-  youngest older command that writes that sector and runs. If that command
-  is data-complete when the walker reaches the sector, the reader reads
-  memory without waiting.
-* A reader links to its producer's result only while the producer runs, is
-  not data-complete, writes the whole sector, still holds the result in its
-  own slot, and no host write accepted between the producer and the reader
-  overlaps the sector. Otherwise the reader waits as above.
-* A link takes its use in the slot table in the same cycle as its check and
-  is refused if the slot is freed or the producer becomes data-complete in
-  that cycle.
-* A link counts against a cap of ``SlotsPerBank - SlotReserve`` slots per
-  bank held for commands younger than the oldest command still allocating.
-  Past the cap the reader waits instead of linking.
+============== ==============================================================
+Field          Meaning
+============== ==============================================================
+``valid``      the producer is live, cleared while it is data-complete
+``entry``      the producer's queue entry
+``offset``     producer sector index minus reader sector index
+``sectors``    the producer's sector count
+``whole``      its sector count less a partial last sector
+``home``       the producer's result for a sector lies in that sector's bank
+               (FILL, or source A congruent to D modulo 8 KiB)
+``fill``       the producer is a FILL, so its result is its D slot
+============== ==============================================================
+
+At source sector ``i`` the walker forms ``j = i + offset``. A sector with
+no live producer, or with ``j`` outside the producer's destination, is
+allocated and read at once. Source A of a COPY with ``j < whole`` and
+``home`` set raises a link request. Every other sector with ``j`` in range
+waits until the producer is data-complete and then reads memory, and so
+does a refused link.
+
+================================================ =============================
+Source sector                                    Outcome
+================================================ =============================
+no live producer, or outside its destination     read at once
+COPY source A, whole producer sector, ``home``   link, or wait if refused
+producer's partial last sector                   wait, then read memory
+lane operation source A or B                     wait, then read memory
+producer's result in another bank                wait, then read memory
+two or more older writers, or a host wait        whole command waits
+================================================ =============================
+
+Lane operations are not linked. The lanes write results over their A slot,
+so a linked A needs a fresh result slot, and a linked B would need the
+producer's sub-bank mapping on the lane B port. A linked sector counts as
+read for ``fetch_seq_src_done`` and for the hazard filter. The reader's
+writeback waits for RESULT_READY like any COPY (DR1). A read error of the
+producer holds the frontier at the producer and cancels the reader, which
+then writes nothing.
+
+The link request (``fetch_opbuf_link``) names the reader's map key
+(command, A, round) and the producer's (command, A or D for a FILL, round).
+It is held until ``opbuf_fetch_link_done``, one cycle after the request.
+The producer's map entry is read in the request cycle, and in the next
+cycle the link is granted (``opbuf_fetch_link_ok``) only if the slot is
+allocated and still carries the producer's key, no release, flush or
+departure of its owner touches the slot in that cycle, the producer is not
+data-complete, the slot has fewer than seven uses, and the bank has more
+free slots than ``SlotReserve`` plus its slots that carry a link. The last
+condition is a conservative form of the link cap, because it counts every
+linked slot. A granted link adds a use, marks the slot linked and writes the
+reader's map entry with a linked flag. A lookup of that entry answers with
+the producer's slot and state, and the reader's read with ``release_use``
+ends its use.
+
+A flush of an owner frees its slots as before, except a linked slot, from
+which it takes only the owner's use. A linked slot whose owner is flushed
+or becomes data-complete drops its key, so a later flush or map clear of
+that queue entry leaves it alone, and it is freed when its last link use
+ends. A flush of a reader gives back the use of each of its linked map
+entries one cycle after the flush. The map entries of a data-complete
+command are held clear.
 
 Vault port
 ----------
