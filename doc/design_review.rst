@@ -263,3 +263,71 @@ cases found. F1 was found by the bounded proof of the sequencer.
      - high
      - A clear that takes effect while a descriptor is in the accept pipeline cancels it.
      - ``make formal`` task ``fault`` passes at depth 18.
+
+Target, timing and forwarding amendment
+---------------------------------------
+
+The first measurement of the targets, the first whole-unit syntheses and
+the first forwarding design gave the cases below. The changes were
+reviewed against the requirements and the plan in the same way as the
+amendments above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TA1
+     - The lane-target test ended its window at the last completion record, which follows the last command's write responses by up to 250 cycles, although the specification ends it at the last result beat out of the lanes.
+     - medium
+     - The test ends the window at the last W beat of an engine sector write, which bounds the last result beat at the ports, and prints the figure to the last record as well.
+     - ``target_lanes`` seeds 1 and 2.
+   * - TA2
+     - The copy target's window "to the last write beat" was read as running to the last completion record, whose write-response wait is a fixed tail of each stream.
+     - low
+     - The specification ends the window at the last beat of a sector write. The figure to the last record is printed beside it.
+     - ``target_copy``.
+   * - TA3
+     - 64-B host accesses spread over many ports cannot reach one eighth of every port, because the host port moves 64 B per cycle each way and 32 return slots of 64-B pieces cover about 2 KiB in flight. The spread case measures the host side, not the vault port's share.
+     - low
+     - None for the spread case, which stays listed. Host traffic aimed at two ports measures the share that the vault port's arbitration keeps.
+     - ``target_host_share`` (listed), ``target_host_share_ports``.
+   * - TA4
+     - A zero-latency copy stream lost one W beat slot when a read of the next sector lost its sub-bank to a fill while the 12-beat W buffer was draining.
+     - medium
+     - The W buffer holds two sectors (16 beats).
+     - ``wgap``.
+   * - TA5
+     - A host write waiting on a command's destination held every later host write and descriptor until it was released.
+     - medium
+     - A waiting write of at most 256 B moves with its data to one of two hold entries, and later accesses pass it. A longer write, or a third waiting write, still blocks.
+     - ``host_wait_disjoint``.
+   * - TA6
+     - The fma operand path from the lane operation queue through the scalar type select failed timing by 4.3 ps in ``make synth-mpim_lanes``.
+     - low
+     - The scalar enters the queue already repeated to 64 bits.
+     - ``make synth-mpim_lanes``.
+   * - TA7
+     - The host return buffer's ready to each vault port came from the 32-way bank arbitration of the arriving beat, an input-to-output path 401 ps over its budget in ``make synth-mpim_host_port``.
+     - high
+     - See the Host port section of the microarchitecture document.
+     - ``make synth-mpim_host_port``.
+   * - TA8
+     - Under engine load a 64-B host read with no hazard gained up to 30 cycles. A host burst that has started holds host R until its last vault beat arrives, and the vault returns beats of different IDs interleaved, so a read behind it waits.
+     - medium
+     - A burst whose first beat arrives while the return target is idle takes it and cuts through. Reads behind a started burst still wait, because host R bursts are not interleaved.
+     - ``target_host_latency``, ``host_latency_phases`` (both listed).
+   * - TA9
+     - A forwarded lane operand would be read from the producer's slot with the B sub-bank mapping, or overwritten by the reader's own result when it is source A.
+     - high
+     - Only source A of a COPY is linked. Lane operations wait for the producer to be data-complete.
+     - ``link_held_producer``, ``forward_hold``, ``make test-opbuf``.
+   * - TA10
+     - A flushed producer would free a slot that a younger reader still links, and the slot could be reallocated under the reader's map entry.
+     - high
+     - Owner uses and link uses are kept apart. A flushed owner takes only its own use from a linked slot, which is freed when its last link use ends.
+     - ``make test-opbuf`` (producer flush with a live link), slot-table checker.
