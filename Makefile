@@ -96,10 +96,12 @@ test-model:
 
 # synthesis and timing at the slow corner, unit by unit, then the block from
 # the unit models; needs FLOW_HOME (the OpenROAD flow) and runs outside CI
-SYNTH_UNITS := mpim_vault_port mpim_sequencer mpim_regs mpim_fetch mpim_writeback mpim_host_port
+SYNTH_UNITS := mpim_vault_port mpim_sequencer mpim_regs mpim_writeback mpim_host_port
+SYNTH_FETCH_PARTS := mpim_fetch_walker
 SYNTH_LANES_PARTS := mpim_lanes_fma
 SYNTH_OPBUF_PARTS := mpim_opbuf_bank
-SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_LANES_PARTS) mpim_lanes $(SYNTH_OPBUF_PARTS) mpim_opbuf
+SYNTH_ALL := $(SYNTH_UNITS) $(SYNTH_FETCH_PARTS) mpim_fetch $(SYNTH_LANES_PARTS) mpim_lanes \
+  $(SYNTH_OPBUF_PARTS) mpim_opbuf
 
 .PHONY: synth
 
@@ -108,6 +110,9 @@ synth: $(addprefix synth-,$(SYNTH_ALL))
 
 synth-mpim_lanes: $(addprefix synth-,$(SYNTH_LANES_PARTS))
 	MPIM_UNITS="$(SYNTH_LANES_PARTS)" bash syn/run.sh mpim_lanes
+
+synth-mpim_fetch: $(addprefix synth-,$(SYNTH_FETCH_PARTS))
+	MPIM_UNITS="$(SYNTH_FETCH_PARTS)" bash syn/run.sh mpim_fetch
 
 synth-mpim_opbuf: $(addprefix synth-,$(SYNTH_OPBUF_PARTS))
 	MPIM_UNITS="$(SYNTH_OPBUF_PARTS)" bash syn/run.sh mpim_opbuf
