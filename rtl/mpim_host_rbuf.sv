@@ -85,7 +85,16 @@ module mpim_host_rbuf
   burst_t burst_release_idx;
   burst_t burst_alloc_idx;
 
-  // incoming beats
+  // two-beat skid per port, so that the ready to the vault port is a flop
+  logic [NumPorts-1:0] skid_head_valid_q;
+  piece_rdata_t [NumPorts-1:0] skid_head_q;
+  logic [NumPorts-1:0] skid_spare_valid_q;
+  piece_rdata_t [NumPorts-1:0] skid_spare_q;
+  logic [NumPorts-1:0] skid_take;
+  logic [NumPorts-1:0] skid_pop;
+  logic [NumPorts-1:0] skid_head_load;
+
+  // beats at the skid heads
   slot_t [NumPorts-1:0] in_slot;
   beat_idx_t [NumPorts-1:0] in_beat;
   logic [NumBanks-1:0][NumPorts-1:0] bank_req;
@@ -211,14 +220,48 @@ module mpim_host_rbuf
     return {slot_pair, pair};
   endfunction
 
+  // skid buffers
+  assign host_vp_r_ready_o = {NumPorts{rst_ni}} & ~skid_spare_valid_q;
+  assign skid_take = vp_host_r_valid_i & host_vp_r_ready_o;
+  assign skid_head_load = ~skid_head_valid_q | skid_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_head_valid_q  <= '0;
+      skid_spare_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (skid_head_load[port]) begin
+          skid_head_valid_q[port]  <= skid_spare_valid_q[port] || skid_take[port];
+          skid_spare_valid_q[port] <= 1'b0;
+        end else if (skid_take[port]) begin
+          skid_spare_valid_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (skid_head_load[port] && skid_spare_valid_q[port]) begin
+        skid_head_q[port] <= skid_spare_q[port];
+      end else if (skid_head_load[port] && skid_take[port]) begin
+        skid_head_q[port] <= vp_host_r_i[port];
+      end
+      if (!skid_head_load[port] && skid_take[port]) begin
+        skid_spare_q[port] <= vp_host_r_i[port];
+      end
+    end
+  end
+
   // bank requests
   always_comb begin
     bank_req = '0;
     for (int port = 0; port < NumPorts; port++) begin
-      in_slot[port] = vp_host_r_i[port].piece[SlotW-1:0];
+      in_slot[port] = skid_head_q[port].piece[SlotW-1:0];
       in_beat[port] = slot_count_q[in_slot[port]][BeatIdxW-1:0];
       for (int bank = 0; bank < NumBanks; bank++) begin
-        bank_req[bank][port] = vp_host_r_valid_i[port] &&
+        bank_req[bank][port] = skid_head_valid_q[port] &&
             (bank_of(in_slot[port][0], in_beat[port][0]) == BankW'(bank));
       end
     end
@@ -248,21 +291,22 @@ module mpim_host_rbuf
         if (bank_grant[bank][port]) begin
           wr_slot[bank] = wr_slot[bank] | in_slot[port];
           wr_beat[bank] = wr_beat[bank] | in_beat[port];
-          wr_data[bank] = wr_data[bank] | vp_host_r_i[port].data;
-          wr_err[bank]  = wr_err[bank] | vp_host_r_i[port].err;
+          wr_data[bank] = wr_data[bank] | skid_head_q[port].data;
+          wr_err[bank]  = wr_err[bank] | skid_head_q[port].err;
         end
       end
     end
   end
 
-  // a port is stalled only by a bank conflict, never by waiting host data
+  // a head leaves with its bank write or as the high half of a cut-through beat, so a port
+  // waits only on a bank conflict, never on host data
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      host_vp_r_ready_o[port] = rst_ni;
+      skid_pop[port] = skid_head_valid_q[port];
       for (int bank = 0; bank < NumBanks; bank++) begin
         if (bank_req[bank][port] && !bank_grant[bank][port] &&
             !(launch_cut && (tgt_port_q == PortW'(port)))) begin
-          host_vp_r_ready_o[port] = 1'b0;
+          skid_pop[port] = 1'b0;
         end
       end
     end
@@ -377,7 +421,7 @@ module mpim_host_rbuf
   // the lowest arriving port as a one-hot, so that its slot is an and-or select
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      arrive_port[port] = vp_host_r_valid_i[port] && lead_ready_q[in_slot[port]] &&
+      arrive_port[port] = skid_head_valid_q[port] && lead_ready_q[in_slot[port]] &&
           (slot_count_q[in_slot[port]] == '0) && (in_slot[port] != tgt_slot_q);
     end
     arrive_first = arrive_port & ~(arrive_port - 1'b1);
@@ -401,8 +445,8 @@ module mpim_host_rbuf
   assign tgt_piece_end = tgt_err_q || (tgt_beat_q == slot_beats_m1_q[tgt_slot_q]);
   assign tgt_next_ok = tgt_err_q || !tgt_piece_end || (tgt_left_q == '0) ||
       slot_next_valid_q[tgt_slot_q];
-  assign tgt_in = vp_host_r_i[tgt_port_q];
-  assign tgt_in_valid = vp_host_r_valid_i[tgt_port_q];
+  assign tgt_in = skid_head_q[tgt_port_q];
+  assign tgt_in_valid = skid_head_valid_q[tgt_port_q];
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && tgt_in_valid &&
       (tgt_in.piece == HostPieceW'(tgt_slot_q));
 
@@ -509,8 +553,8 @@ module mpim_host_rbuf
 
   always_ff @(posedge clk_i) begin
     if (retarget) begin
-      low_q <= vp_host_r_i[arrive_idx].data;
-      low_err_q <= vp_host_r_i[arrive_idx].err;
+      low_q <= skid_head_q[arrive_idx].data;
+      low_err_q <= skid_head_q[arrive_idx].err;
       low_slot_q <= arrive_slot;
       low_beat_q <= '0;
     end else if (low_capture) begin

@@ -217,16 +217,12 @@ module mpim_vault_port
   logic r_host_take;
   logic r_host_last;
   host_tag_t r_host_tag;
-  logic host_r_valid_q;
-  logic host_r_room;
-  piece_rdata_t host_r_q;
   logic fetch_r_valid_q;
   engine_rdata_t fetch_r_q;
 
   assign r_host = vault_r_i.id[VaultIdW-1] == VaultIdHost;
   assign r_host_tag = vault_r_i.id[HostTagW-1:0];
-  assign host_r_room = !host_r_valid_q || host_vp_r_ready_i;
-  assign vault_r_ready_o = rst_ni && (r_host ? host_r_room : !fetch_r_skid_valid_q);
+  assign vault_r_ready_o = rst_ni && (r_host ? host_vp_r_ready_i : !fetch_r_skid_valid_q);
   assign r_take = vault_r_valid_i && vault_r_ready_o;
   assign r_engine_take = r_take && !r_host;
   assign r_host_take = r_take && r_host;
@@ -271,28 +267,15 @@ module mpim_vault_port
   assign vp_fetch_r_valid_o = fetch_r_valid_q;
   assign vp_fetch_r_o = fetch_r_q;
 
-  // host skid stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_r_valid_q <= 1'b0;
-    end else if (r_host_take) begin
-      host_r_valid_q <= 1'b1;
-    end else if (host_vp_r_ready_i) begin
-      host_r_valid_q <= 1'b0;
-    end
-  end
+  // host beats pass straight through, the host port buffers them behind a registered ready
+  assign vp_host_r_valid_o = rst_ni && vault_r_valid_i && r_host;
 
-  always_ff @(posedge clk_i) begin
-    if (r_host_take) begin
-      host_r_q.piece <= host_rpiece_q[r_host_tag];
-      host_r_q.data  <= vault_r_i.data;
-      host_r_q.err   <= vault_r_i.resp[1];
-      host_r_q.last  <= vault_r_i.last;
-    end
+  always_comb begin
+    vp_host_r_o.piece = host_rpiece_q[r_host_tag];
+    vp_host_r_o.data  = vault_r_i.data;
+    vp_host_r_o.err   = vault_r_i.resp[1];
+    vp_host_r_o.last  = vault_r_i.last;
   end
-
-  assign vp_host_r_valid_o = host_r_valid_q;
-  assign vp_host_r_o = host_r_q;
 
   // host read tags
   always_comb begin

@@ -6,7 +6,6 @@ module mpim_vault_port_formal
     localparam int unsigned NumIds = 1 << VaultIdW,
     localparam int unsigned EngineTags = 1 << EngineTagW,
     localparam int unsigned OutstandingW = VaultIdW + 1,
-    localparam int unsigned HostSkidDepth = 2,
     localparam int unsigned DataW = 8,
     localparam int unsigned RequestDepth = 4,
     localparam int unsigned RequestCountW = 3
@@ -401,14 +400,12 @@ module mpim_vault_port_formal
     end
   end
 
-  // host beats in vault order
-  piece_rdata_t [HostSkidDepth-1:0] host_shadow_q;
-  logic [1:0] host_shadow_count_q;
+  // host beats pass through in the cycle in which the vault gives them
   host_piece_t [NumIds/2-1:0] host_piece_q;
-  piece_rdata_t host_expect;
   piece_rdata_t host_arrive;
+  logic host_arrive_fire;
 
-  assign host_expect = host_shadow_q[0];
+  assign host_arrive_fire = r_fire && r_id[VaultIdW-1] == VaultIdHost;
 
   always_comb begin
     host_arrive.piece = host_piece_q[r_id[VaultIdW-2:0]];
@@ -420,22 +417,6 @@ module mpim_vault_port_formal
   always_ff @(posedge clk_i) begin
     if (host_ar_sent) begin
       host_piece_q[vault_ar.id[VaultIdW-2:0]] <= host_expect_piece;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_shadow_q <= '0;
-      host_shadow_count_q <= '0;
-    end else begin
-      if (host_beat) begin
-        host_shadow_q[0] <= host_shadow_q[1];
-      end
-      if (r_fire && r_id[VaultIdW-1] == VaultIdHost) begin
-        host_shadow_q[host_shadow_count_q - 2'(host_beat)] <= host_arrive;
-      end
-      host_shadow_count_q <= host_shadow_count_q + 2'(r_fire && r_id[VaultIdW-1] == VaultIdHost)
-                           - 2'(host_beat);
     end
   end
 
@@ -483,8 +464,8 @@ module mpim_vault_port_formal
 `ifdef MPIM_FORMAL_VAULT_HOST
   always_comb begin
     if (rst_ni) begin
-      assert (!host_beat || host_shadow_count_q != '0);
-      assert (!host_beat || vp_host_r == host_expect);
+      assert (host_beat == host_arrive_fire);
+      assert (!host_beat || vp_host_r == host_arrive);
     end
   end
 `endif

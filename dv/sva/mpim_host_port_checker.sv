@@ -81,6 +81,9 @@ module mpim_host_port_checker
   input logic [         QueueDepth-1:0]                  hold_wait_src,
   input logic [         ReadBursts-1:0]                  hold_wait_read,
   input logic [        WriteBursts-1:0]                  hold_wait_write,
+  input logic [           NumPorts-1:0]                  skid_head_valid_q,
+  input logic [           NumPorts-1:0]                  skid_spare_valid_q,
+  input logic [           NumPorts-1:0]                  skid_pop,
   input logic [         QueueDepth-1:0]                  cmd_dst_live,
   input logic [         QueueDepth-1:0]                  cmd_src_live,
   input logic [         ReadBursts-1:0]                  read_active,
@@ -202,6 +205,33 @@ module mpim_host_port_checker
         (host_vp_aw_o[port].addr[SectorOffW+:PortW] == PortW'(port)) &&
         (host_vp_aw_o[port].addr[5:0] == '0) &&
         ({1'b0, host_vp_aw_o[port].addr[7:5]} + {1'b0, host_vp_aw_o[port].len} < 4'd8));
+  end
+
+  // return skids, the ready to a vault port falls only while its skid is full
+  logic [NumPorts-1:0][1:0] skid_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_count_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        skid_count_q[port] <= skid_count_q[port] +
+            2'(vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) - 2'(skid_pop[port]);
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_skid
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skid_count_q[port] == 2'(skid_head_valid_q[port]) + 2'(skid_spare_valid_q[port]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skid_spare_valid_q[port] |-> skid_head_valid_q[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skid_pop[port] |-> skid_head_valid_q[port]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        host_vp_r_ready_o[port] == (skid_count_q[port] != 2'd2));
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        vp_host_r_valid_i[port] && !host_vp_r_ready_o[port]);
   end
 
   // one response per issued piece
@@ -373,5 +403,8 @@ bind mpim_host_port mpim_host_port_checker #(
   .hold_wait_dst(u_write.u_hold.wait_dst_q[u_write.u_hold.offer_idx]),
   .hold_wait_src(u_write.u_hold.wait_src_q[u_write.u_hold.offer_idx]),
   .hold_wait_read(u_write.u_hold.wait_read_q[u_write.u_hold.offer_idx]),
-  .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx])
+  .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx]),
+  .skid_head_valid_q(u_rbuf.skid_head_valid_q),
+  .skid_spare_valid_q(u_rbuf.skid_spare_valid_q),
+  .skid_pop(u_rbuf.skid_pop)
 );

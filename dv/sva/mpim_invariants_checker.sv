@@ -493,44 +493,17 @@ module mpim_invariants_checker
       end
     end
 
-    // host beats in vault order
-    piece_rdata_t host_expected_q;
-    logic host_expected_valid_q;
-    piece_rdata_t host_next_q;
-    logic host_next_valid_q;
+    // host beats pass through in the cycle in which the vault gives them
     piece_rdata_t host_arrive;
+    logic host_arrive_fire;
+
+    assign host_arrive_fire = r_fire && r_id[VaultIdW-1] == VaultIdHost;
 
     always_comb begin
       host_arrive.piece = host_piece_q[r_id[VaultIdW-2:0]];
       host_arrive.data = m_axi_rdata[port];
       host_arrive.err = m_axi_rresp[port][1];
       host_arrive.last = m_axi_rlast[port];
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        host_expected_valid_q <= 1'b0;
-        host_next_valid_q <= 1'b0;
-        host_expected_q <= '0;
-        host_next_q <= '0;
-      end else begin
-        logic arrive;
-        arrive = r_fire && r_id[VaultIdW-1] == VaultIdHost;
-        if (host_beat) begin
-          host_expected_valid_q <= host_next_valid_q || arrive;
-          host_expected_q <= host_next_valid_q ? host_next_q : host_arrive;
-          host_next_valid_q <= host_next_valid_q && arrive;
-          host_next_q <= host_arrive;
-        end else if (arrive) begin
-          if (!host_expected_valid_q) begin
-            host_expected_valid_q <= 1'b1;
-            host_expected_q <= host_arrive;
-          end else begin
-            host_next_valid_q <= 1'b1;
-            host_next_q <= host_arrive;
-          end
-        end
-      end
     end
 
     // vault ar: at most 32 reads, an id reused only after its last beat, held until taken
@@ -566,8 +539,9 @@ module mpim_invariants_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni) deliver_timer_q < 2'(DeliverBound));
 
     // host beats: the vault's, in order, never an engine beat
+    assert property (@(posedge clk_i) disable iff (!rst_ni) host_beat == host_arrive_fire);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_beat |-> host_expected_valid_q && vp_host_r[port] == host_expected_q);
+      host_beat |-> vp_host_r[port] == host_arrive);
   end
 
 endmodule

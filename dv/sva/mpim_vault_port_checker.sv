@@ -111,10 +111,13 @@ module mpim_vault_port_checker
                    vault_ar_o.burst == AxiBurstIncr && vault_ar_o.len < 8'(BeatsPerSector));
   assert property (vault_b_ready_o);
 
-  // host read data toward the host port
+  // host read data toward the host port, passed through from a vault that holds its beat
+  assert property (vault_r_valid_i && !vault_r_ready_o |=> vault_r_valid_i && $stable(vault_r_i));
   assert property (vp_host_r_valid_o && !host_vp_r_ready_i |=> vp_host_r_valid_o && $stable(
       vp_host_r_o
   ));
+  assert property (vault_r_valid_i && vault_r_i.id[VaultIdW-1] |-> vp_host_r_valid_o &&
+                   vault_r_ready_o == host_vp_r_ready_i);
 
   // sources hold their requests, which the ar pass-through relies on
   assert property (host_vp_ar_valid_i && !vp_host_ar_ready_o |=> host_vp_ar_valid_i && $stable(
