@@ -303,8 +303,8 @@ It is held until ``opbuf_fetch_link_done``, one cycle after the request.
 The producer's map entry is read in the request cycle, and in the next
 cycle the link is granted (``opbuf_fetch_link_ok``) only if the slot is
 allocated and still carries the producer's key, no release, flush or
-departure of its owner touches the slot in that cycle, the producer is not
-data-complete, the slot has fewer than seven uses, and the bank has more
+departure of its owner touches the slot in that cycle, the producer was not
+data-complete in the cycle before, the slot has fewer than seven uses, and the bank has more
 free slots than ``SlotReserve`` plus its slots that carry a link. The last
 condition is a conservative form of the link cap, because it counts every
 linked slot. A granted link adds a use, marks the slot linked and writes the
@@ -316,7 +316,9 @@ A flush of an owner frees its slots as before, except a linked slot, from
 which it takes only the owner's use. A linked slot whose owner is flushed
 or becomes data-complete drops its key, so a later flush or map clear of
 that queue entry leaves it alone, and it is freed when its last link use
-ends. A flush of a reader gives back the use of each of its linked map
+ends. A link granted in the cycle in which its producer becomes
+data-complete is therefore safe, and the grant reads data-complete one
+cycle late to keep it off the sequencer's path. A flush of a reader gives back the use of each of its linked map
 entries one cycle after the flush. The map entries of a data-complete
 command are held clear.
 

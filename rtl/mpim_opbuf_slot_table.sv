@@ -278,12 +278,30 @@ module mpim_opbuf_slot_table
     end
   end
 
+  // The grant sees data-complete one cycle late, which keeps the answer off the sequencer's
+  // data-complete path. A link granted in the cycle its owner leaves is safe, because a linked
+  // slot keeps the result until its last link use ends, as for a link taken one cycle earlier.
+  logic [QueueDepth-1:0] link_complete_q;
+  logic [SlotsPerBank-1:0] link_owner_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_complete_q <= '0;
+    end else begin
+      link_complete_q <= data_complete_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
       owner_left[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
                       && (key_q[slot].operand != OperandNone)
                       && data_complete_i[key_q[slot].index[CmdLsb+:QueueIdxW]];
-      slot_busy[slot] = (slot_release_count[slot] != '0) || flush_hit[slot] || owner_left[slot];
+      link_owner_left[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
+                           && (key_q[slot].operand != OperandNone)
+                           && link_complete_q[key_q[slot].index[CmdLsb+:QueueIdxW]];
+      slot_busy[slot] = (slot_release_count[slot] != '0) || flush_hit[slot]
+                     || link_owner_left[slot];
     end
   end
 
@@ -296,7 +314,7 @@ module mpim_opbuf_slot_table
                   && (key_q[link_slot_q] == link_producer_key)
                   && !slot_busy[link_slot_q]
                   && (use_q[link_slot_q] != '1)
-                  && !data_complete_i[link_i.producer[QueueIdxW-1:0]];
+                  && !link_complete_q[link_i.producer[QueueIdxW-1:0]];
   assign link_fire = link_done_o && link_ok_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -130,10 +130,17 @@ module mpim_opbuf_slot_table_checker
     end
   end
 
-  // a link lands on the producer's own allocated slot, before the producer is data-complete
+  // a link lands on the producer's own allocated slot, and the producer was not data-complete
+  // in the cycle before
+  logic [QueueDepth-1:0] complete_before_q;
+
+  always_ff @(posedge clk_i) begin
+    complete_before_q <= data_complete_i;
+  end
+
   assert property (link_fire |-> (state_q[link_slot_q] != SlotFree)
                                  && (key_q[link_slot_q] == link_producer_key)
-                                 && !data_complete_i[link_i.producer[QueueIdxW-1:0]])
+                                 && !complete_before_q[link_i.producer[QueueIdxW-1:0]])
   else $error("link to a slot that is free or not the producer's");
 
   assert property (link_fire |-> (slot_release_count[link_slot_q] == '0) && !flush_hit[link_slot_q])
