@@ -347,8 +347,10 @@ the host passed it, which gives the engine at least half of the grants.
 
 Engine read data reaches the fetch through a two-entry skid buffer and is
 taken with ``fetch_vp_r_ready``. RREADY falls for an engine beat only
-while that skid buffer is full. Host read data goes to the host port
-through a one-stage skid buffer.
+while that skid buffer is full. Host read data is not buffered in the
+port. A host beat passes straight to the host port with the piece ID
+looked up from its tag, and RREADY for it is the host port's ready for the
+port, which comes from a flop.
 
 Host write pieces pass a one-entry register slice before AW arbitration,
 so the host port sees a registered ready. AW and W are registered. A grant
@@ -362,22 +364,35 @@ ID, in order within an ID.
 Host port
 ---------
 
+The host port is built from a read path (``mpim_host_read``), a write path
+(``mpim_host_write`` with its write hold ``mpim_host_write_hold``), the
+return buffer (``mpim_host_rbuf``) and the hazard filter
+(``mpim_host_hazard``).
+
 Each read and pass-through write enters its ordering table at its
 handshake and records its range as a 4 KiB page with a first and a last
 sector, together with a mask of the host accesses and queue entries ahead
-of it. As the access leaves its accept stage, its range is compared in
-parallel with the destination of every earlier command (and, for a write,
-the sources) and with the host accesses ahead of it. The result is kept as
-wait masks. A bit clears when its command is data-complete, no longer
-runs, or (for sources) has read all its sources, when a host write has
-every piece acknowledged, or when a host read has returned all its data.
+of it. In the next cycle its range is compared in parallel with the
+destination of every earlier command (and, for a write, the sources) and
+with the host accesses ahead of it. The result is kept as wait masks. A bit
+clears when its command is data-complete, no longer runs, or (for sources)
+has read or linked all its sources, when a host write has every piece
+acknowledged, or when a host read has returned all its data. A read with
+no hazard shows AR at the vault port two cycles after its handshake, and
+the vault port grants it in that cycle when a host read tag is free.
 
 A read with a wait moves to a four-entry hold table and returns to issue
 when its waits clear, so later reads that overlap nothing pass it. A write
-with a wait stays in the write issue stage, because its data follows on W,
-so later writes and descriptors wait behind it. A read that follows a
-descriptor still in the write path waits until that descriptor has been
-handed to the sequencer or refused.
+is accepted with its first W beat and its data goes to an eight-beat
+buffer. A write that must wait and is at most 256 B moves with its data to
+one of two hold entries once the data of earlier writes has left the
+buffer. It issues from there as soon as its waits clear, ahead of the
+write issue stage, so later writes and descriptors that overlap nothing
+pass it. Write responses keep their order per ID. A waiting write longer
+than 256 B, or one that finds both hold entries taken, stays in the write
+issue stage, and later writes and descriptors wait behind it. A read that
+follows a descriptor still in the write path waits until that descriptor
+has been handed to the sequencer or refused.
 
 The host port keeps the command ranges of every descriptor it hands over
 at the entry given by its own count of handed descriptors, so a command
@@ -389,12 +404,32 @@ against every operand, a host read against the destination), and
 it falls when those accesses complete.
 
 A read reserves one 256-byte return slot per piece in arrival order as it
-leaves the accept stage, and the piece ID is the slot's index, so a vault
-port's host data is always taken once its buffer bank is free. The buffer
-is four single-port RAMs of 64 rows, written one cycle after arbitration.
-The oldest read of an ID sends its first host beat in the cycle in which
-its second vault beat arrives. A write piece is buffered whole before its
+leaves the accept stage, and the piece ID is the slot's index. Host data
+from each vault port enters a two-entry skid buffer, whose ready to the
+vault port is high while its second entry is empty and comes from a flop.
+The return buffer is four single-port RAMs of 64 rows. Each RAM takes one
+skid head per cycle, chosen round-robin, and writes it one cycle after the
+choice. A head leaves its skid buffer when its write is granted or when it
+is sent to the host as the upper half of a cut-through beat, so a port
+waits only on a bank conflict and still moves one beat per cycle.
+
+A burst whose first beat arrives while the return target is idle takes the
+target and cuts through. Its first host beat leaves one cycle after the
+vault port takes its second vault beat, and an idle read with no hazard
+gains exactly four cycles. Other reads are written to the return RAM and
+leave about five cycles after their second beat. A burst that has started
+holds host R until its last beat, so a read behind it waits for that
+burst's remaining vault beats. A write piece is buffered whole before its
 AW is offered, so its W beats leave without a gap.
+
+=========================================== ======
+Phase of a read with no hazard               Cycles
+=========================================== ======
+host AR handshake to vault AR valid          2
+vault AR valid to handshake, tag free        0
+vault R handshake to the host port's skid    0
+second vault beat to host R valid            1
+=========================================== ======
 
 Sequencer
 ---------
