@@ -37,8 +37,10 @@ What the current RTL does, as exercised by the tests listed below:
   for illegal bursts and aperture misuse.
 - Hazard filter: every host access is checked against every earlier
   command's ranges and every earlier host access in flight. Reads that must
-  wait go to a four-entry hold table that later reads pass. A command that
-  meets an earlier host access waits for it through a per-entry host wait.
+  wait go to a four-entry hold table, and writes of up to 256 B that must
+  wait go with their data to a two-entry write hold, so later accesses that
+  overlap nothing pass them. A command that meets an earlier host access
+  waits for it through a per-entry host wait.
 - Commands: COPY, FILL and the integer operations ADD, SUB, MIN, MAX, AND,
   OR, XOR, SLL, SRL, SRA and CMPSEL on I32, U32, I64 and U64 with vector or
   scalar B, partial last sectors and zero length.
@@ -46,10 +48,12 @@ What the current RTL does, as exercised by the tests listed below:
   F64, round to nearest even with subnormals kept, canonical NaN and sticky
   flags over the elements within the length, from one fused multiply-add
   datapath per lane pair (32 in all).
-- Ordering between commands: a command whose sources meet an older
-  command's destination reads memory after that command is data-complete,
-  and writes are released behind a frontier that stops at faults, at open
-  or failed reads and at host waits.
+- Ordering between commands: a COPY whose source sector is a whole sector
+  of the one older command writing that range, with the result in the
+  same bank, is linked to that command's result slot in the buffer. Other
+  sources that meet an older destination are read from memory after that
+  command is data-complete. Writes are released behind a frontier that
+  stops at faults, at open or failed reads and at host waits.
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
@@ -69,8 +73,9 @@ What the current RTL does, as exercised by the tests listed below:
 - Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
   has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-Forwarding of a source from an older command's result in the buffer is not
-built. See the known issues.
+Lane operations do not take a source from an older command's result in
+the buffer. They wait for that command to be data-complete, which the
+specification allows. See the known issues.
 
 ## Use
 
@@ -79,23 +84,30 @@ built. See the known issues.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build: no latch, undriven or multiply driven net per module, and no combinational loop in the flattened block at four ports |
 | `make formal` | bounded proofs of the sequencer and one vault port with SymbiYosys at four ports and four queue entries |
-| `make test` | model self-check, unit testbenches of the sequencer, operand buffer and FMA datapath, and the top-level test list; ends with `N passed, N failed` |
-| `make test-top` | the top-level test list only (`dv/tests/tests.txt`) |
-| `make test-quick` | the top-level tests on the four-port builds |
+| `make test` | model self-check, the sequencer, operand-buffer and FMA testbenches, and the `ci` tier of `dv/tests/tests.txt` (every four-port test, every target measurement and one full-size random test); ends with `N passed, N failed` |
+| `make test-full` | the same with every line of the test list |
+| `make test-top` | every line of the test list only |
+| `make test-quick` | the four-port tests only |
 | `make mutants` | the rows of the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) |
-| `make coverage` | line and branch coverage over a test list (outside CI) |
+| `make coverage` | the four-port tests with line, branch and cover-point coverage, then `make coverage-report` |
+| `make coverage-report` | line and branch coverage per build and merged, from the last run of the four-port builds; fails below 90% or on a `cp_` cover point that no test hit |
 | `make model` | the two Murphi models (outside CI) |
 | `make synth-<unit>` | synthesis and timing of one unit at the slow corner (outside CI) |
+| `make synth` | every unit, then the block from the unit netlists (outside CI) |
 
 The top-level testbench builds at the shipped size (`full`, `intmove`) and
 at four ports and four commands (`full4`, `intmove4`), named in the third
-column of `dv/tests/tests.txt`. Test failures listed in
+column of `dv/tests/tests.txt`. The fourth column puts each test in the
+`ci` tier or only in `full`. Test failures listed in
 `dv/tests/known_issues.txt` are reported but do not fail `make test`.
 
-CI runs `.ci/run`: lint, elab and formal beside the tests, then the
-mutants. It uses Verilator 5.052, slang, Yosys with `read_slang`,
-SymbiYosys with Bitwuzla, GCC and Python 3 from the project's machine
-image, installs ccache from Debian, and fails if a tool is missing.
+CI runs `.ci/run`. Lint, elab and formal run in sequence, beside `make
+test` followed by `make coverage-report`, and beside the mutants, and each
+step's time is printed with the total. The four-port builds are compiled
+with coverage, so their tests also measure it. It uses Verilator 5.052,
+slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, GCC and Python 3
+from the project's machine image, installs ccache from Debian, and fails
+if a tool is missing.
 `make model` needs the Debian package `rumur`. The directed floating-point
 vectors in `dv/tests/cases` come from `gen_fp_cases.py`, which needs
 `softfloatpy` from PyPI; the generated files are committed, so CI does not
