@@ -755,6 +755,23 @@ int mpim_model_host_read_alternative(const svBitVecVal *addr, svBitVecVal *data,
   return found;
 }
 
+// the oldest record that a host read of this ring slot may return: the
+// slot's pending record, or else the next one to be issued to it. Later
+// records of the slot can be written while the read is outstanding, once
+// RING_CONSUMER moves on, so a read may also return any of them. Returns -1
+// outside the ring.
+int mpim_model_ring_slot_first(const svBitVecVal *addr) {
+  uint64_t at = vec_addr(addr);
+  struct record_entry *pending;
+  size_t slot;
+  size_t slots = (size_t)1 << model.ring_size;
+  if (!in_ring(at)) return -1;
+  pending = ring_slot_pending(at);
+  if (pending != NULL) return (int)(pending - model.records);
+  slot = (size_t)((at - ring_start()) / RECORD_BYTES);
+  return (int)(model.record_count + ((slot - model.record_count) & (slots - 1)));
+}
+
 void mpim_model_host_read(const svBitVecVal *addr, svBitVecVal *data) {
   svBitVecVal known[2];
   mpim_model_host_read_expect(addr, data, known);

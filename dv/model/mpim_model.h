@@ -21,6 +21,7 @@ void mpim_model_host_read(const svBitVecVal *addr, svBitVecVal *data);
 int mpim_model_host_read_expect(const svBitVecVal *addr, svBitVecVal *data, svBitVecVal *known);
 int mpim_model_host_read_alternative(const svBitVecVal *addr, svBitVecVal *data,
                                      svBitVecVal *known);
+int mpim_model_ring_slot_first(const svBitVecVal *addr);
 
 int mpim_model_descriptor(const svBitVecVal *desc, int accepted);
 

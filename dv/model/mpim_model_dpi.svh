@@ -42,6 +42,7 @@ import "DPI-C" function int mpim_model_host_read_alternative(
   output bit [511:0] data,
   output bit [ 63:0] known
 );
+import "DPI-C" function int mpim_model_ring_slot_first(input bit [39:0] addr);
 
 import "DPI-C" function int mpim_model_descriptor(
   input bit [511:0] desc,

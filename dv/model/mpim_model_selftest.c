@@ -510,6 +510,8 @@ static void test_ring_and_reset(void) {
 
   {
     svBitVecVal a[2];
+    svBitVecVal b[2];
+    svBitVecVal outside[2];
     svBitVecVal data[16];
     svBitVecVal mask[2];
     to_words(0x80000, a);
@@ -519,7 +521,13 @@ static void test_ring_and_reset(void) {
     check(mpim_model_host_read_alternative(a, data, mask) == 1 && mask[0] == 0xFFFFFFFF &&
               data[1] == 0x3001A001 && data[8] == 1 && data[9] == 0x3081A002,
           "ring read new", 0);
+    check(mpim_model_ring_slot_first(a) == 0, "ring first pending", 0);
+    to_words(0x80020, b);
+    check(mpim_model_ring_slot_first(b) == 1, "ring first pending slot one", 0);
+    to_words(0x80040, outside);
+    check(mpim_model_ring_slot_first(outside) == -1, "ring first outside", 0);
     mpim_model_record_acknowledged(1);
+    check(mpim_model_ring_slot_first(b) == 3, "ring first next lap", 0);
     mpim_model_host_read_expect(a, data, mask);
     check(data[1] == 0 && data[9] == 0x3081A002, "ring read out of order", 0);
     mpim_model_records_acknowledged(2);
@@ -533,6 +541,7 @@ static void test_ring_and_reset(void) {
     mpim_model_host_read_expect(a, data, mask);
     check(mask[0] == 0xFFFFFFFF && mask[1] == 0xFFFFFFFF && data[1] == 0x3001A003,
           "ring read stable", 0);
+    check(mpim_model_ring_slot_first(a) == 4, "ring first after the last", 0);
     check(mpim_model_host_read_alternative(a, data, mask) == 0, "ring read one outcome", 0);
   }
 
@@ -695,6 +704,9 @@ static void test_early_acknowledgment(void) {
   check(mpim_model_host_read_alternative(a, data, mask) == 1, "first record pending", 0);
   mpim_model_host_read_expect(a, data, mask);
   check(data[0] == 0 && data[9] == 0x30010002 && data[8] == 1, "second record acknowledged early", 0);
+  to_words(0x80020, a);
+  check(mpim_model_ring_slot_first(a) == 3, "early acknowledgment moves the slot on", 0);
+  to_words(0x80000, a);
   mpim_model_record_acknowledged(0);
   check(mpim_model_host_read_alternative(a, data, mask) == 0, "both acknowledged", 0);
 }

@@ -147,6 +147,7 @@ package mpim_tb_pkg;
   logic [39:0] ring_base_addr;
   int unsigned ring_size_log2 = 4;
   logic [255:0] records_seen[int unsigned];
+  longint unsigned records_seen_cycle[int unsigned];
   int unsigned records_acknowledged;
   int unsigned records_acknowledged_history[RefusalSlack];
 
@@ -200,6 +201,7 @@ package mpim_tb_pkg;
     logic [511:0] alternative[$];
     logic [63:0] alternative_known[$];
     bit has_alternative[$];
+    int ring_first[$];
     bit checked;
     bit done;
     int status;
@@ -246,9 +248,55 @@ package mpim_tb_pkg;
   int unsigned descriptors_refused;
   int unsigned status_counts[16];
 
-  // ring slots read by the host while their record was pending, and halves that took the new one
+  // ring slots read by the host while their record was pending, halves that took the new one,
+  // and halves that took a record written after the read arrived
   int unsigned ring_halves_checked;
   int unsigned ring_halves_new;
+  int unsigned ring_halves_later;
+
+  // a later record is compared once the model holds it and a younger one, because the newest
+  // record can still take the read error outcome
+  typedef struct {
+    int unsigned seq;
+    logic [39:0] addr;
+    logic [255:0] data;
+  } ring_read_t;
+  ring_read_t ring_reads_waiting[$];
+
+  function automatic void compare_ring_record(ring_read_t read);
+    logic [255:0] expected;
+    mpim_model_record(int'(read.seq), expected);
+    if (read.data !== expected)
+      tb_error($sformatf(
+               "host read addr %0h: ring slot %h, record %0d is %h", read.addr, read.data, read.seq,
+               expected
+               ));
+  endfunction
+
+  function automatic void compare_ring_waiting(bit final_check = 1'b0);
+    ring_read_t still_waiting[$];
+    foreach (ring_reads_waiting[i]) begin
+      if (ring_reads_waiting[i].seq + (final_check ? 0 : 1) < mpim_model_record_count())
+        compare_ring_record(ring_reads_waiting[i]);
+      else still_waiting.push_back(ring_reads_waiting[i]);
+    end
+    ring_reads_waiting = still_waiting;
+  endfunction
+
+  // a ring slot may hold, whole, a record of its own written at or after the first one the
+  // model allowed when the read arrived; the vault serves the read after the write
+  function automatic bit later_ring_record(logic [39:0] addr, logic [255:0] data, int first);
+    int unsigned seq = data[31:0];
+    ring_read_t read;
+    if (first < 0 || seq < int'(first)) return 1'b0;
+    if (ring_base_addr + 40'((seq & ((32'd1 << ring_size_log2) - 1)) * 32) != addr) return 1'b0;
+    if (!records_seen.exists(seq) || records_seen[seq] !== data) return 1'b0;
+    read.seq  = seq;
+    read.addr = addr;
+    read.data = data;
+    ring_reads_waiting.push_back(read);
+    return 1'b1;
+  endfunction
 
   function automatic void compare_read(host_txn txn);
     if (txn.checked || !txn.expect_in || txn.rdata.size() != int'(txn.len) + 1) return;
@@ -282,25 +330,38 @@ package mpim_tb_pkg;
                    ));
         for (int i = 0; i < 64; i++) mask[i*8+:8] = {8{txn.expected_known[beat][i]}};
 
-        // a ring slot being written returns its old or its new record, whole
-        if (txn.has_alternative[beat]) begin
+        // a ring slot returns its old record or a newer one of its own, whole
+        if (txn.ring_first[2*beat] >= 0 || txn.ring_first[2*beat+1] >= 0) begin
           logic [511:0] alt_mask;
           for (int i = 0; i < 64; i++) alt_mask[i*8+:8] = {8{txn.alternative_known[beat][i]}};
           for (int half = 0; half < 2; half++) begin
-            bit old_match = (txn.rdata[beat][half*256+:256] & mask[half*256+:256]) ===
+            logic [39:0] half_addr = txn.addr + 40'(beat * 64 + half * 32);
+            logic [255:0] data = txn.rdata[beat][half*256+:256];
+            int first = txn.ring_first[2*beat+half];
+            bit old_match = (data & mask[half*256+:256]) ===
                 (txn.expected[beat][half*256+:256] & mask[half*256+:256]);
-            bit new_match = (txn.rdata[beat][half*256+:256] & alt_mask[half*256+:256]) ===
+            bit new_match = txn.has_alternative[beat] && (data & alt_mask[half*256+:256]) ===
                 (txn.alternative[beat][half*256+:256] & alt_mask[half*256+:256]);
-            ring_halves_checked++;
+            bit later_match = !old_match && !new_match && later_ring_record(half_addr, data, first);
+            if (txn.has_alternative[beat]) ring_halves_checked++;
             if (!old_match && new_match) ring_halves_new++;
-            if (!old_match && !new_match)
+            if (later_match) begin
+              ring_halves_later++;
+              if (ring_halves_later <= 4)
+                $display(
+                    "%0d: host read id %0h addr %0h accepted at %0d took record %0d written at %0d, first allowed %0d",
+                    cycle, txn.id, half_addr, txn.accept_cycle, data[31:0],
+                    records_seen_cycle[data[31:0]], first);
+            end
+            if (!old_match && !new_match && !later_match)
               tb_error($sformatf(
-                       "host read id %0h addr %0h: ring slot %h, expected old %h or new %h",
+                       "host read id %0h addr %0h: ring slot %h, expected old %h, new %h or a later record from %0d",
                        txn.id,
-                       txn.addr + 40'(beat * 64 + half * 32),
-                       txn.rdata[beat][half*256+:256],
+                       half_addr,
+                       data,
                        txn.expected[beat][half*256+:256],
-                       txn.alternative[beat][half*256+:256]
+                       txn.alternative[beat][half*256+:256],
+                       first
                        ));
           end
           continue;
@@ -333,6 +394,7 @@ package mpim_tb_pkg;
   endfunction
 
   function automatic void apply_arrivals();
+    if (ring_reads_waiting.size() > 0) compare_ring_waiting();
     while (arrivals.size() > 0) begin
       tb_event head = arrivals[0];
       if (head.kind == EventHost) begin
@@ -362,6 +424,9 @@ package mpim_tb_pkg;
                 mpim_model_host_read_alternative(txn.addr + 40'(beat * 64), data, known) != 0);
             txn.alternative.push_back(data);
             txn.alternative_known.push_back(known);
+            for (int half = 0; half < 2; half++)
+            txn.ring_first.push_back(mpim_model_ring_slot_first(txn.addr + 40'(beat * 64 + half * 32)
+                                     ));
             txn.beat_error[beat] = answer == 2;
           end
           txn.expect_in = 1'b1;
@@ -414,7 +479,10 @@ package mpim_tb_pkg;
   function automatic void reset_state();
     arrivals.delete();
     apb_arrivals.delete();
+    // a record whose descriptor the reset abandoned never reaches the model
+    ring_reads_waiting.delete();
     records_seen.delete();
+    records_seen_cycle.delete();
     records_acknowledged = 0;
     foreach (records_acknowledged_history[i]) records_acknowledged_history[i] = 0;
     descriptors_pending = 0;

@@ -229,8 +229,12 @@ function automatic void read_ring_slots(logic [39:0] ring, int unsigned size_log
 endfunction
 
 function automatic void require_ring_reads(int unsigned at_least);
-  $display("%0d ring slot reads checked, %0d returned the new record", ring_halves_checked,
-           ring_halves_new);
+  $display("%0d ring slot reads checked, %0d returned the new record, %0d a later one",
+           ring_halves_checked, ring_halves_new, ring_halves_later);
+  compare_ring_waiting(1'b1);
+  foreach (ring_reads_waiting[i])
+  tb_error($sformatf("record %0d read from the ring but never known to the model",
+                     ring_reads_waiting[i].seq));
   if (ring_halves_checked < at_least)
     tb_error($sformatf("only %0d ring slot reads checked against a pending record, expected %0d",
                        ring_halves_checked, at_least));

@@ -127,12 +127,22 @@ module mpim_tb_vault
 
   function automatic void capture_record(logic [39:0] addr, logic [255:0] data, logic [31:0] strb);
     int unsigned seq = data[31:0];
+    int unsigned slots = 32'd1 << ring_size_log2;
     logic [39:0] expected_addr = ring_base_addr + 40'((seq & ((32'd1 << ring_size_log2) - 1)) * 32);
     if (strb != '1) tb_error($sformatf("%s record %0d strobes %h", name(), seq, strb));
     if (addr != expected_addr)
       tb_error($sformatf("%s record %0d at %h, expected %h", name(), seq, addr, expected_addr));
     if (records_seen.exists(seq)) tb_error($sformatf("%s record %0d written twice", name(), seq));
+    if (seq >= slots && seq - slots >= mpim_tb.ring_consumer)
+      tb_error($sformatf(
+               "%s record %0d written with RING_CONSUMER at %0d, ring of %0d",
+               name(),
+               seq,
+               mpim_tb.ring_consumer,
+               slots
+               ));
     records_seen[seq] = data;
+    records_seen_cycle[seq] = cycle;
     record_seqs.push_back(seq);
   endfunction
 
