@@ -380,8 +380,13 @@ and its own reads and writes obey the rules above for that access.
 
 The following orders are free, and a test must accept either outcome:
 
-* A host read of a completion-ring record while that record is being
-  written returns either the old or the new record.
+* A host read of a completion-ring slot returns, whole, either the slot's
+  contents when the read is accepted or any record that the engine writes
+  to that slot before the read's data returns. Record writes are not
+  ordered against host reads outstanding at the vault, so a read still
+  outstanding when software advances RING_CONSUMER can return a record of
+  a later lap. A record is never written while its slot's previous record
+  is unconsumed.
 * A command whose range overlaps the ring reads or writes unpredictable
   data in the ring, but never hangs the engine.
 * The order between an APB write and host traffic is that of the cycle in
