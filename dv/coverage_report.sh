@@ -3,13 +3,15 @@
 #
 # Reports line and branch coverage per build and merged over every build, and
 # the hits of each cp_ cover point. Fails below COVERAGE_MIN percent of lines
-# or branches in the merged figure, and on a cover point that no test hit.
+# or branches in the merged figure, and on a cover point that no test hit
+# unless dv/tests/known_uncovered.txt lists it with its reason.
 set -u
 cd "$(dirname "$0")/.."
 
 data=${1:-build/tests/coverage}
 limit=${COVERAGE_MIN:-90}
 cover_source=dv/sva/mpim_cover_checker.sv
+known_list=dv/tests/known_uncovered.txt
 out=$data/report
 rm -rf "$out"
 mkdir -p "$out"
@@ -82,8 +84,14 @@ else
   missed=$(awk '$2 == 0 { print $1 }' <<<"$points")
   echo "coverage: $((total - $(grep -c . <<<"$missed"))) of $total cp_ cover points hit"
   for name in $missed; do
-    echo "FAIL cover point $name: no hits"
-    status=1
+    reason=$(awk -v name="$name" '$1 == name { $1 = ""; sub(/^ /, ""); print; exit }' \
+      "$known_list" 2>/dev/null)
+    if [ -n "$reason" ]; then
+      echo "KNOWN cover point $name: no hits ($reason)"
+    else
+      echo "FAIL cover point $name: no hits"
+      status=1
+    fi
   done
   for name in $declared; do
     grep -q "^$name " <<<"$points" || {

@@ -606,6 +606,13 @@ task automatic test_ring_full();
   end
   wait_host_idle();
   require_ring_reads(16);
+
+  // records waited for ring room, so RING_WAIT counted
+  begin
+    longint unsigned ring_wait;
+    read_counter('h070, ring_wait);
+    if (ring_wait == 0) tb_error("RING_WAIT is zero after records waited for a full ring");
+  end
 endtask
 
 task automatic test_aligned_8k();

@@ -3,6 +3,8 @@ localparam int unsigned RegEngineReadTags = 'h014;
 localparam int unsigned RegLanesActive = 'h048;
 localparam int unsigned RegFetchSlotStall = 'h058;
 localparam int unsigned RegLanesOperandWait = 'h060;
+localparam int unsigned RegRingWait = 'h070;
+localparam int unsigned RegHostHeld = 'h0A8;
 
 task automatic set_read_tags(int unsigned tags);
   apb.write(RegEngineReadTags, tags);

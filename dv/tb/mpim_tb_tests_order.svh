@@ -355,4 +355,11 @@ task automatic test_host_wait_disjoint();
       $display("waiting write done, hold released at %0d cycles", release_cycle - start);
     end
   end
+
+  // the waiting write was held by a hazard, so HOST_HELD counted it
+  begin
+    longint unsigned held;
+    read_counter(RegHostHeld, held);
+    if (held == 0) tb_error("HOST_HELD is zero after a host write waited on a command");
+  end
 endtask
