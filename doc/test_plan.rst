@@ -16,6 +16,12 @@ test that fails because a feature is not built yet, or because a target is
 missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
 with its reason.
 
+Each line of the test list names its tier. ``make test`` runs the ``ci``
+tier and ``make test-full`` runs every line. Line and branch coverage is
+collected on the four-port builds and must reach 90% merged. Every ``cp_``
+cover point of ``mpim_cover_checker`` must be hit at least once, unless
+``dv/tests/known_uncovered.txt`` lists it with its reason.
+
 The testbench builds at the shipped size (``full``, ``intmove``) and at four
 ports and four commands (``full4``, ``intmove4``). At four ports the reset
 test reaches 32 reads outstanding on every port, which the default sizes

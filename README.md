@@ -120,116 +120,127 @@ and the tests in `doc/test_plan.rst`.
 
 ## Measured results
 
+The figures below were measured on the RTL that lands, except where a row
+says otherwise.
+
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
-| Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
+| Elaboration | no latch, undriven or multiply driven net, no loop (run on the full build before the last host and buffer changes, not rerun) | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
-| Top-level tests | 99 runs; 89 pass, and the 10 failures are the known issues below (six missed targets and the reset case at full size) | `make test-top` |
-| Sequencer testbench | about 3.1 million checks per seed | `make test-sequencer` |
-| Operand buffer testbench | about 1.3 million checks per seed, two configurations | `make test-opbuf` |
-| FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
-| SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test-top` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 25 killed, M12 waived as equivalent (`dv/mutants/waived.tsv`), M14, M19, M20 and M21 survive and are known issues | `make mutants` |
-| Ordering protocol model | no error in 815,549 states | `make model` |
-| Pipeline model | no error in about 9.9 million states | `make model` |
+| Four-port tests, integer-and-move | 24 of 24 pass, with coverage of 99.8% of lines and 98.7% of branches | `make test` (`intmove4` lines) |
+| Full-size tests | 73 lines of the `full` build; the failures are the known issues below, and `copy_ring` and `ring_full` passed on a separate run after the ring-slot check was corrected | `make test-full` |
+| Sequencer testbench | about 3.1 million checks per seed (not rerun after the producer change; the sequencer mutant M39 is killed by it) | `make test-sequencer` |
+| Operand buffer testbench | about 1.3 million checks per seed, two configurations, with link, refusal, release and flush cases | `make test-opbuf` |
+| FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values (RTL unchanged, not rerun) | `make test-fma` |
+| SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
+| Mutants | 30 rows of deliberate test bugs; M14 and M19 are now killed and M39 replaces M31, whose line is gone; M12 is waived as equivalent, M20 and M21 survive and are listed | `make mutants` |
+| Ordering protocol model | no error in 815,549 states (model unchanged, not rerun) | `make model` |
+| Pipeline model | no error in about 9.9 million states (model unchanged, not rerun) | `make model` |
 
 The four performance targets of `doc/interface.rst` were measured by the
-top-level tests on the RTL that lands. Each missed target is in the known
-issues.
+top-level tests. Each missed target is in the known issues.
 
-| Target | Figure | Limit | Test (`make test-top`) |
+| Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 79.8% | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 81.2% | at least 90% | `target_lanes` seed 2 |
-| Vault data-beat slots carrying data, 16 KiB copy stream | 78.6% | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard | 30 cycles | at most 4 | `target_host_latency` |
-| Host share of a port's data beats, 64-B accesses | 6.9% | at least 12.5% | `target_host_share` seed 1 |
-| Host share of a port's data beats, 256-B accesses | 16.8% | at least 12.5% | `target_host_share` seed 2 |
-| Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.3 B per cycle | none specified | `passthrough` |
-| Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.4 B per cycle | none specified | `passthrough` |
-| W beat slots lost between due sectors, zero-latency copy stream | 1 | 0 | `wgap` |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 92.9% (81.4% to the last record) | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 87.5% (76.8% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Vault data-beat slots carrying data, 16 KiB copy stream | 85.0% (75.9% to the last record) | at least 85% | `target_copy` |
+| Added latency of a host read with no hazard, idle | 4 cycles | at most 4 | `first_read_latency`, `host_latency_phases` |
+| Added latency of a host read with no hazard, under load | 29 cycles | at most 4 | `target_host_latency` |
+| Host share of a port's data beats, 64-B accesses over eight ports | 7.4% | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses over eight ports | 16.5% | at least 12.5% | `target_host_share` seed 2 |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 26.1% and 35.9% | at least 12.5% | `target_host_share_ports` |
+| Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.6 B per cycle | none specified | `passthrough` |
+| Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.6 B per cycle | none specified | `passthrough` |
 
-Synthesis and timing at the slow corner, 1739 ps, were run unit by unit
-on the RTL that lands, where they finished. `make synth` has not run to the
-end, and the other units have no figure for this RTL.
+Synthesis and timing at the slow corner, 1739 ps, unit by unit. A unit
+built from parts takes the parts' netlists.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_sequencer` | 146,070 | +144.5 | record ready into the release frontier | `make synth-mpim_sequencer` |
-| `mpim_vault_port` (one of 32) | 15,755 | +371.2 | | `make synth-mpim_vault_port` |
-| `mpim_opbuf_bank` (one of 32) | 38,248 | +4.0 | result-write request to lane read ready | `make synth-mpim_opbuf_bank` |
-| `mpim_fetch_walker` (one of 32) | 21,763 | +253 | input to the claim output | `bash syn/run.sh mpim_fetch_walker` |
-| `mpim_writeback` | 918,435 | +158.3 | command table into a walker's open-write count | `make synth-mpim_writeback` |
+| `mpim_host_port` | 337,095 | +104.6 | host AW to its ready | `make synth-mpim_host_port` |
+| `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
+| `mpim_sequencer` | 160,754 | +157.4 | | `make synth-mpim_sequencer` |
+| `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
+| `mpim_fetch_walker` (one of 32) | 26,479 | +134.3 | | `bash syn/run.sh mpim_fetch_walker` |
+| `mpim_fetch` | 927,829 | -168.3 | command table into the walkers' work masks | `make synth-mpim_fetch` |
+| `mpim_opbuf_bank` (one of 32) | 54,949 | -20.0 | lane result-write request to lane read grant | `make synth-mpim_opbuf_bank` |
+| `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | inside the multiplier | `make synth-mpim_lanes_fma` |
+| `mpim_lanes` | WBLANES | | | `make synth-mpim_lanes` |
+| `mpim_writeback` | WBCELLS | | | `make synth-mpim_writeback` |
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a
-missed target or a weakness found by reasoning.
+missed target or a weakness found by reasoning. The failing tests are also
+listed in `dv/tests/known_issues.txt`.
 
-- Forwarding of a source from an older command's unwritten result is not
-  built. A command whose source range meets an older command's destination
-  range waits until that command is data-complete and reads memory, which
-  is correct but serializes dependent commands. The link rules, including
-  the same-cycle use check, are in `doc/microarchitecture.rst`.
-- The lane target is missed: 79.8% of the window on 24 queued 16 KiB F32
-  adds and 81.2% with 8 KiB aligned operands, against 90% (`target_lanes`).
-  The cause has not been analysed yet.
-- The copy target is missed: 78.6% of vault data-beat slots carry data
-  against 85% (`target_copy`).
-- The host-share target is missed for 64-B host accesses: 6.9% of the
-  weakest port's data beats against 12.5% (`target_host_share` seed 1).
-  With 256-B accesses the share is 16.8%. The 64-B figure is probably
-  limited by the host port's own pass-through rate rather than by the vault
-  port's arbitration, which the test does not separate.
-- The host-latency target is missed: a host read with no hazard gained up to
-  30 cycles against 4 (`target_host_latency`, idle, under 24 queued adds,
-  behind a held read and behind other IDs). The test reports only the
-  largest figure, so the phase that sets it is not known yet.
-- The W-gap test loses one W beat slot between two due sectors on one port
-  of a zero-latency copy stream (`wgap`).
+- Lane operations do not take a source from an older command's result in
+  the buffer, and a COPY links only when the producer's result lies in
+  the reader's bank. Such sources wait until the producer is
+  data-complete and read memory, which is correct but serializes
+  dependent lane operations. A linked lane source needs a fresh result
+  slot (source A) or the producer's sub-bank mapping on the lane B port.
+- The link cap counts every slot that carries a link rather than the
+  slots held for commands younger than the oldest command still
+  allocating. It is conservative, deadlock freedom with it is argued but
+  not model-checked, and the pipeline Murphi model still has the old rule.
+- The lane target is missed with 8 KiB aligned operands: 87.5% against 90%
+  after two attempts (`target_lanes` seed 2). Unaligned operands give
+  92.9%.
+- The host-latency target is missed under load: a 64-B host read with no
+  hazard gains exactly 4 cycles idle, but up to 29 under engine load and
+  behind other IDs (`target_host_latency`, `host_latency_phases`). A host
+  burst that has started holds host R until its last vault beat, and the
+  vault returns beats of different IDs interleaved, so a read behind it
+  waits. Meeting the target there would need interleaved host R bursts,
+  which the interface does not allow today.
+- The host-share target is missed for 64-B host accesses spread over eight
+  ports: 7.4% against 12.5% (`target_host_share` seed 1). Host traffic
+  aimed at two ports gets 26.1% with 64-B and 35.9% with 256-B
+  accesses (`target_host_share_ports`), so the vault port keeps the host's
+  share, and the spread case is probably limited by the 32 host return
+  slots, which the test does not separate.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, cannot be reached at the default sizes: a port holds at
   most 30 engine reads and host reads hold at most 32 return slots over
-  all ports. `reset_traffic` passes at four ports (32 on every port) and
-  fails at full size, where it is listed.
-- A host write that must wait stays in the write issue stage, because its
-  data follows on W, so later writes and descriptors wait behind it. The
-  specification lets later accesses that overlap nothing pass.
+  all ports. `reset_traffic` passes at four ports and fails at full size.
+- A waiting host write longer than 256 B, or a third waiting write, stays
+  in the write issue stage, so later writes and descriptors wait behind
+  it.
+- `lower_read_tags` fails on the four-port build: after ENGINE_READ_TAGS
+  drops from 32 to 4 the testbench vault reports more than 4 engine reads
+  outstanding. Whether the test's settle window or the RTL is at fault has
+  not been analysed. The full-size runs pass.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- `make synth` has not run to the end. The host port, the whole fetch, the
-  lanes and the registers have no synthesis figure for this RTL, so the timing
-  fixes of the host return path (-152 ps before), the host AW slice (-389
-  ps before) and the fetch head path (-125 ps before) are not confirmed.
-  `make pnr` has not been run.
-- The fetch did not shrink: one walker is 21,763 cells, so 32 walkers are
-  about 700,000 cells before the shared logic, against 668,206 for the
-  whole earlier fetch. About half of a walker is the selection of command
-  fields, including the 64-bit FILL scalar. The lanes dispatcher still
-  selects whole command fields through a 32-way selection.
-- The writeback W buffers are flops, 12 beats per port (98,304 flops in
-  all), because the buffer is written and read in the same cycle.
-- `mpim_host_port.sv` is about 920 lines of logic and is not yet split.
+- Timing is missed on two units at the slow corner: `mpim_fetch` by 168 ps
+  on the per-entry work decode from the command table into the walkers,
+  which needs a register stage, and `mpim_opbuf_bank` by 20 ps on the path
+  from a lane result-write request to a lane read grant. `make synth` has
+  not run to the end, the whole buffer and the block have no figure, the
+  integer-and-move build has not been synthesized, and `make pnr` has not
+  been run.
+- The fetch did not shrink: a walker is 26,479 cells and the whole fetch
+  927,829. The operand buffer bank grew from 38,248 to 54,949 cells with
+  the link logic, mostly the flush-time link releases, and the host port
+  from 259,640 to 337,095 cells with the per-port R skid buffers.
+- `mpim_host_write.sv` (about 765 lines) and `mpim_host_rbuf.sv` (about 730)
+  are past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
   fetch-level property that every engine tag's beats reach their slot
-  exactly once is checked by simulation assertions only.
-- Coverage is not in CI. On the seven quick integer-and-move tests it was
-  95.4% of lines and 96.9% of branches, which excludes the floating-point
-  RTL (`make coverage`).
-- The full four-port build (`full4`) takes about eight minutes, because of
-  the 32 FMA datapaths, so the quick mutant runs use `intmove4`.
-- CI exceeds its ten-minute aim: the full-size testbench builds take about
-  ten minutes each and the target tests run tens of thousands of cycles.
-- Four mutant rows survive their tests and are listed in
-  `dv/mutants/known_survivors.tsv`, which reports them without failing the
-  run: M14 (interrupt clear on a write to another register), M19 (host AW
-  grant, not exercised by `copy_ring`), M20 (first host read tag after
-  reset, one cycle only) and M21 (host-share ratio). Each needs a test that
-  kills it.
-- The testbench does not check host reads of the completion ring, because
-  the model's count of acknowledged records is never updated.
+  exactly once is checked by simulation assertions only. The link rules
+  are checked by simulation assertions and the buffer testbench only.
+- CI exceeds its aims: on two cores of a loaded machine lint alone took
+  1961 s, and the whole run did not finish within the session, so its time
+  is not known. The full-size testbench builds take about ten minutes of
+  CPU each.
+- Mutant M21 (host-share phase wrap one step later) survives, because the
+  specification gives only the one-eighth floor, and M20 (first host read
+  tag after reset) survives and is argued, not proved, equivalent at the
+  ports. Both are in `dv/mutants/known_survivors.tsv`.
 
 ## Layout
 
