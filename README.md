@@ -153,6 +153,7 @@ top-level tests. Each missed target is in the known issues.
 | Host share of a port's data beats, 64-B and 256-B accesses on two ports | 26.1% and 35.9% | at least 12.5% | `target_host_share_ports` |
 | Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.6 B per cycle | none specified | `passthrough` |
 | Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.6 B per cycle | none specified | `passthrough` |
+| W beat slots lost between due sectors, zero-latency copy stream | 45 | 0 | `wgap` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit. A unit
 built from parts takes the parts' netlists.
@@ -202,6 +203,10 @@ listed in `dv/tests/known_issues.txt`.
   accesses (`target_host_share_ports`), so the vault port keeps the host's
   share, and the spread case is probably limited by the 32 host return
   slots, which the test does not separate.
+- The W-gap test fails: a zero-latency copy stream loses 45 W beat slots
+  between due sectors on nine ports (`wgap`). With the W buffer of two
+  sectors alone it lost none, and it started to lose them when the link
+  and host-path changes were merged. The cause has not been analysed.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, cannot be reached at the default sizes: a port holds at
   most 30 engine reads and host reads hold at most 32 return slots over
