@@ -300,7 +300,7 @@ amendments above.
      - A zero-latency copy stream lost one W beat slot when a read of the next sector lost its sub-bank to a fill while the 12-beat W buffer was draining.
      - medium
      - The W buffer holds two sectors (16 beats).
-     - ``wgap``.
+     - ``wgap`` passed with this change alone and fails on the merged RTL, where it is listed.
    * - TA5
      - A host write waiting on a command's destination held every later host write and descriptor until it was released.
      - medium
