@@ -126,7 +126,7 @@ says otherwise.
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
-| Elaboration | no latch, undriven or multiply driven net, no loop (run on the full build before the last host and buffer changes, not rerun) | `make elab` |
+| Elaboration, both builds | no latch, undriven or multiply driven net, no loop (run before the host return-path and slot-table timing fixes, not rerun after them) | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
 | Four-port tests | 24 of 24 `intmove4` lines and 4 `full4` lines pass (`fp_cases` on `full4` had not finished) | `make test` (four-port lines) |
 | Coverage of those runs, merged | 98.6% of lines, 97.9% of branches, 123 of 123 cover points hit | `make coverage-report` |
@@ -239,10 +239,10 @@ listed in `dv/tests/known_issues.txt`.
   fetch-level property that every engine tag's beats reach their slot
   exactly once is checked by simulation assertions only. The link rules
   are checked by simulation assertions and the buffer testbench only.
-- CI exceeds its aims: on two cores of a loaded machine lint alone took
-  1961 s, and the whole run did not finish within the session, so its time
-  is not known. The full-size testbench builds take about ten minutes of
-  CPU each.
+- CI exceeds its aims. On two cores of a machine loaded by other builds,
+  lint took 1961 s and elab 2809 s, and the whole run had not finished
+  when the work landed, so its total time is not known. The full-size
+  testbench builds take about ten minutes of CPU each.
 - Mutant M21 (host-share phase wrap one step later) survives, because the
   specification gives only the one-eighth floor, and M20 (first host read
   tag after reset) survives and is argued, not proved, equivalent at the
