@@ -148,7 +148,8 @@ top-level tests. Each missed target is in the known issues.
 | The same with 8 KiB aligned operands | 87.5% (76.8% to the last record) | at least 90% | `target_lanes` seed 2 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 85.0% (75.9% to the last record) | at least 85% | `target_copy` |
 | Added latency of a host read with no hazard, idle | 4 cycles | at most 4 | `first_read_latency`, `host_latency_phases` |
-| Added latency of a host read with no hazard, under load | 29 cycles | at most 4 | `target_host_latency` |
+| Added latency of a host read with no hazard, under load | 29 cycles (mean 5.7 in `host_latency_phases`) | at most 4 | `target_host_latency` |
+| Added latency of a host read with no hazard, behind other IDs, behind a held read | 4 and 6 cycles | at most 4 | `host_latency_phases` |
 | Host share of a port's data beats, 64-B accesses over eight ports | 7.4% | at least 12.5% | `target_host_share` seed 1 |
 | Host share of a port's data beats, 256-B accesses over eight ports | 16.5% | at least 12.5% | `target_host_share` seed 2 |
 | Host share of a port's data beats, 64-B and 256-B accesses on two ports | 26.1% and 35.9% | at least 12.5% | `target_host_share_ports` |
@@ -192,8 +193,9 @@ listed in `dv/tests/known_issues.txt`.
   after two attempts (`target_lanes` seed 2). Unaligned operands give
   92.9%.
 - The host-latency target is missed under load: a 64-B host read with no
-  hazard gains exactly 4 cycles idle, but up to 29 under engine load and
-  behind other IDs (`target_host_latency`, `host_latency_phases`). A host
+  hazard gains exactly 4 cycles idle and at most 4 behind other IDs, but
+  up to 29 under engine load (mean 5.7) and up to 6 behind a held read
+  (`target_host_latency`, `host_latency_phases`). A host
   burst that has started holds host R until its last vault beat, and the
   vault returns beats of different IDs interleaved, so a read behind it
   waits. Meeting the target there would need interleaved host R bursts,
