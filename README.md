@@ -128,7 +128,7 @@ says otherwise.
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop (run before the host return-path and slot-table timing fixes, not rerun after them) | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
-| Four-port tests | 24 of 24 `intmove4` lines and 4 `full4` lines pass (`fp_cases` on `full4` had not finished) | `make test` (four-port lines) |
+| Four-port tests | 24 of 24 `intmove4` lines and 5 of 5 `full4` lines pass | `make test` (four-port lines) |
 | Coverage of those runs, merged | 98.6% of lines, 97.9% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | 73 lines of the `full` build; the failures are the known issues below, and `copy_ring` and `ring_full` passed on a separate run after the ring-slot check was corrected | `make test-full` |
 | Sequencer testbench | about 3.1 million checks per seed (not rerun after the producer change; the sequencer mutant M39 is killed by it) | `make test-sequencer` |
