@@ -130,7 +130,7 @@ says otherwise.
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
 | Four-port tests | 24 of 24 `intmove4` lines and 5 of 5 `full4` lines pass | `make test` (four-port lines) |
 | Coverage of those runs, merged | 98.6% of lines, 97.9% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 73 lines of the `full` build; the failures are the known issues below, and `copy_ring` and `ring_full` passed on a separate run after the ring-slot check was corrected | `make test-full` |
+| Full-size tests | of the 73 lines of the `full` build, 65 ran in one run and the target, host and forwarding lines again on the same build; every failure is a known issue below, except `copy_ring` and `ring_full`, whose ring-slot check was corrected afterwards and which then passed on a separate build; `random_overlap` seeds 1 and 3 had not finished | `make test-full` |
 | Sequencer testbench | about 3.1 million checks per seed (not rerun after the producer change; the sequencer mutant M39 is killed by it) | `make test-sequencer` |
 | Operand buffer testbench | about 1.3 million checks per seed, two configurations, with link, refusal, release and flush cases | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values (RTL unchanged, not rerun) | `make test-fma` |
@@ -245,6 +245,12 @@ listed in `dv/tests/known_issues.txt`.
   lint took 1961 s and elab 2809 s, and the whole run had not finished
   when the work landed, so its total time is not known. The full-size
   testbench builds take about ten minutes of CPU each.
+- `forward_hold` places its producers' sources at random, so their results
+  rarely lie in the reader's bank and the test saw no link
+  (`forwarded_sectors 0`). Links are shown by `link_held_producer` and the
+  buffer testbench.
+- The `intmove` full-size lines (`make test-full`) were not rerun on the
+  landed RTL.
 - Mutant M21 (host-share phase wrap one step later) survives, because the
   specification gives only the one-eighth floor, and M20 (first host read
   tag after reset) survives and is argued, not proved, equivalent at the
