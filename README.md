@@ -170,8 +170,8 @@ built from parts takes the parts' netlists.
 | `mpim_fetch` | 927,829 | -168.3 | command table into the walkers' work masks | `make synth-mpim_fetch` |
 | `mpim_opbuf_bank` (one of 32) | 54,949 | -20.0 | lane result-write request to lane read grant | `make synth-mpim_opbuf_bank` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | inside the multiplier | `make synth-mpim_lanes_fma` |
-| `mpim_lanes` | WBLANES | | | `make synth-mpim_lanes` |
-| `mpim_writeback` | WBCELLS | | | `make synth-mpim_writeback` |
+| `mpim_lanes` | 2,009,986 | -4.3 | lane operation queue into the fma operands, before the scalar fix; not rerun after it | `make synth-mpim_lanes` |
+| `mpim_writeback` | not finished | | timing of the 16-beat W buffer was still running when the work landed (918,435 cells, +158.3 ps with 12 beats) | `make synth-mpim_writeback` |
 
 ## Known issues
 
