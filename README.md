@@ -227,7 +227,9 @@ listed in `dv/tests/known_issues.txt`.
 - Timing is missed on two units at the slow corner: `mpim_fetch` by 168 ps
   on the per-entry work decode from the command table into the walkers,
   which needs a register stage, and `mpim_opbuf_bank` by 20 ps on the path
-  from a lane result-write request to a lane read grant. `make synth` has
+  from a lane result-write request to a lane read grant. The fix of the
+  lanes' fma operand path (-4.3 ps before) and the writeback's timing with
+  the 16-beat W buffer are not confirmed by synthesis. `make synth` has
   not run to the end, the whole buffer and the block have no figure, the
   integer-and-move build has not been synthesized, and `make pnr` has not
   been run.
