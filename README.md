@@ -131,7 +131,7 @@ says otherwise.
 | Four-port tests | 24 of 24 `intmove4` lines and 5 of 5 `full4` lines pass | `make test` (four-port lines) |
 | Coverage of those runs, merged | 98.6% of lines, 97.9% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | of the 73 lines of the `full` build, 65 ran in one run and the target, host and forwarding lines again on the same build; every failure is a known issue below, except `copy_ring` and `ring_full`, whose ring-slot check was corrected afterwards and which then passed on a separate build; `random_overlap` seeds 1 and 3 had not finished | `make test-full` |
-| Sequencer testbench | about 3.1 million checks per seed (not rerun after the producer change; the sequencer mutant M39 is killed by it) | `make test-sequencer` |
+| Sequencer testbench | about 3.1 million checks per seed; after the producer change only seed 1 ran, as the baseline of the mutant run that kills M39 | `make test-sequencer` |
 | Operand buffer testbench | about 1.3 million checks per seed, two configurations, with link, refusal, release and flush cases | `make test-opbuf` |
 | FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values (RTL unchanged, not rerun) | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
