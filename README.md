@@ -171,7 +171,7 @@ built from parts takes the parts' netlists.
 | `mpim_opbuf_bank` (one of 32) | 54,949 | -20.0 | lane result-write request to lane read grant | `make synth-mpim_opbuf_bank` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | inside the multiplier | `make synth-mpim_lanes_fma` |
 | `mpim_lanes` | 2,009,986 | -4.3 | lane operation queue into the fma operands, before the scalar fix; not rerun after it | `make synth-mpim_lanes` |
-| `mpim_writeback` | not finished | | timing of the 16-beat W buffer was still running when the work landed (918,435 cells, +158.3 ps with 12 beats) | `make synth-mpim_writeback` |
+| `mpim_writeback` | 1,129,987 | +153.5 | command table into a walker's open-write count | `make synth-mpim_writeback` |
 
 ## Known issues
 
@@ -228,15 +228,17 @@ listed in `dv/tests/known_issues.txt`.
   on the per-entry work decode from the command table into the walkers,
   which needs a register stage, and `mpim_opbuf_bank` by 20 ps on the path
   from a lane result-write request to a lane read grant. The fix of the
-  lanes' fma operand path (-4.3 ps before) and the writeback's timing with
-  the 16-beat W buffer are not confirmed by synthesis. `make synth` has
+  lanes' fma operand path (-4.3 ps before) is not confirmed by synthesis.
+  `make synth` has
   not run to the end, the whole buffer and the block have no figure, the
   integer-and-move build has not been synthesized, and `make pnr` has not
   been run.
 - The fetch did not shrink: a walker is 26,479 cells and the whole fetch
   927,829. The operand buffer bank grew from 38,248 to 54,949 cells with
-  the link logic, mostly the flush-time link releases, and the host port
-  from 259,640 to 337,095 cells with the per-port R skid buffers.
+  the link logic, mostly the flush-time link releases, the host port
+  from 259,640 to 337,095 cells with the per-port R skid buffers, and the
+  writeback from 918,435 to 1,129,987 cells with the W buffer of two
+  sectors.
 - `mpim_host_write.sv` (about 765 lines) and `mpim_host_rbuf.sv` (about 730)
   are past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
