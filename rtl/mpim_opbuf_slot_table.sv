@@ -283,6 +283,7 @@ module mpim_opbuf_slot_table
   // slot keeps the result until its last link use ends, as for a link taken one cycle earlier.
   logic [QueueDepth-1:0] link_complete_q;
   logic [SlotsPerBank-1:0] link_owner_left;
+  logic [SlotsPerBank-1:0] linked_owned;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,11 +295,11 @@ module mpim_opbuf_slot_table
 
   always_comb begin
     for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-      owner_left[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
-                      && (key_q[slot].operand != OperandNone)
+      linked_owned[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
+                        && (key_q[slot].operand != OperandNone);
+      owner_left[slot] = linked_owned[slot]
                       && data_complete_i[key_q[slot].index[CmdLsb+:QueueIdxW]];
-      link_owner_left[slot] = linked_q[slot] && (state_q[slot] != SlotFree)
-                           && (key_q[slot].operand != OperandNone)
+      link_owner_left[slot] = linked_owned[slot]
                            && link_complete_q[key_q[slot].index[CmdLsb+:QueueIdxW]];
       slot_busy[slot] = (slot_release_count[slot] != '0) || flush_hit[slot]
                      || link_owner_left[slot];
