@@ -1077,6 +1077,16 @@ module mpim_opbuf_tb;
     #1;
   endtask
 
+  // a one-cycle flush of a command, then time for its slots and map entries to clear
+  task automatic link_flush(int cmd);
+    link_idle();
+    flush_valid = 1'b1;
+    flush_cmd = cmd_idx_t'(cmd);
+    link_clock();
+    link_idle();
+    repeat (4) link_clock();
+  endtask
+
   // a command is data-complete before its entry is used again
   task automatic link_retire(int cmd);
     link_complete[cmd] = 1'b1;
@@ -1291,12 +1301,7 @@ module mpim_opbuf_tb;
     link_fill(producer_slot, written);
     link_request(1, 4, 0, 2, 1'b0, ok);
     check(ok, "link case: second link refused");
-    link_idle();
-    flush_valid = 1'b1;
-    flush_cmd = cmd_idx_t'(1);
-    link_clock();
-    link_idle();
-    repeat (4) link_clock();
+    link_flush(1);
     link_lookup(1, 4, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "flushed reader");
     link_lookup(0, 2, answer);
@@ -1312,12 +1317,7 @@ module mpim_opbuf_tb;
     link_fill(producer_slot, written);
     link_request(3, 1, 2, 1, 1'b0, ok);
     check(ok, "link case: third link refused");
-    link_idle();
-    flush_valid = 1'b1;
-    flush_cmd = cmd_idx_t'(2);
-    link_clock();
-    link_idle();
-    repeat (4) link_clock();
+    link_flush(2);
     link_lookup(2, 1, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "flushed producer");
     link_lookup(3, 1, answer);
@@ -1327,12 +1327,7 @@ module mpim_opbuf_tb;
     link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after its producer retired");
     link_alloc(2, 1, 1'b1, other_slot);
     check(other_slot != producer_slot, "link case: linked slot allocated again");
-    link_idle();
-    flush_valid = 1'b1;
-    flush_cmd = cmd_idx_t'(2);
-    link_clock();
-    link_idle();
-    repeat (4) link_clock();
+    link_flush(2);
     link_lookup(3, 1, answer);
     link_expect(answer, 1'b1, producer_slot, SlotResultReady, "link after a second flush");
     link_read(producer_slot, 1'b1, read_back);
