@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test test-full test-top test-quick mutants model clean
+.PHONY: all lint elab loops test test-full test-top test-quick mutants model clean
 
 all: lint elab test
 
@@ -18,13 +18,16 @@ lint-%:
 # every module at full size, then the flattened block at four ports for loops across units
 ELAB_SMALL := -GNumPorts=4 -GQueueDepth=4
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix loops-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' -e 's|$$(PARAMS)||' \
 	  syn/elab.ys > $(BUILD_DIR)/elab/$*.ys
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -s $(BUILD_DIR)/elab/$*.ys
+
+loops-%:
+	@mkdir -p $(BUILD_DIR)/elab
 	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' -e 's|$$(PARAMS)|$(ELAB_SMALL)|' \
 	  syn/loops.ys > $(BUILD_DIR)/elab/$*_loops.ys
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*_loops.log -s $(BUILD_DIR)/elab/$*_loops.ys

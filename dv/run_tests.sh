@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# usage: dv/run_tests.sh [test list]; BUILD_DIR, JOBS, TEST_TIMEOUT, TIER, COVERAGE
-# and FULL_SIZE_OPT may be set
+# usage: dv/run_tests.sh [test list]; BUILD_DIR, JOBS, TEST_TIMEOUT, TIER, COVERAGE,
+# FULL_SIZE_OPT and BUILD_OPTS (more Verilator options) may be set
 #
 # COVERAGE names the builds to instrument for line, branch and cover-point
 # coverage (1 for all); each run of such a build leaves its own data file.
@@ -69,7 +69,7 @@ build() {
     $(ls dv/model/*.c | grep -v selftest)
     -Idv/tb -Idv/model -CFLAGS "-I$PWD/dv/model" -LDFLAGS -lm
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt"
-    --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$build_jobs")
+    ${BUILD_OPTS:-} --top-module mpim_tb -Mdir "$build_dir/$name" -o Vmpim_tb -j "$build_jobs")
 
   # the stamp covers every file the build reads, and the command line
   sources=$(cat "rtl/mpim_$variant.f"; echo dv/models/fakeram7_64x256.sv;
