@@ -20,14 +20,15 @@ parallel=$((jobs / 2))
 [ "$parallel" -lt 1 ] && parallel=1
 export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900}
 
-# each copy compiles the same C++ apart from the mutated module, so the
-# compiler cache of dv/run_tests.sh is shared by every copy
-export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
-# the unit testbench builds use it too
+# each copy compiles the same C++ apart from the mutated module, so every
+# copy shares one compiler cache, kept apart from that of make test so that
+# its hit rate can be read
+export CCACHE_DIR=$root/build/ccache-mutants CCACHE_BASEDIR=$root
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
+[ -n "${OBJCACHE:-}" ] && ccache -z > /dev/null
 
 copy_tree() {
   mkdir -p "$1"
@@ -43,7 +44,7 @@ top_list() {
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local tree="$work/$id"
+  local tree="$work/$id" began=$SECONDS
   copy_tree "$tree"
   if ! python3 "$root/dv/mutants/apply.py" "$tree/$file" "$line" "$old" "$new"; then
     echo "GONE $id: $file no longer holds the drawn text"
@@ -73,14 +74,16 @@ run_one() {
       grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2> /dev/null && status=255
       ;;
   esac
+  local took="$((SECONDS - began)) s"
+  grep -q "^build .* done in" "$tree/out.txt" && took+=", $(grep -m1 -o 'build .* done in [0-9]* s' "$tree/out.txt")"
   if [ $status -eq 255 ]; then
     echo "NOBUILD $id: does not build"
   elif [ $status -eq 254 ]; then
     echo "TIMEOUT $id: $test ran past $TEST_TIMEOUT s of wall-clock time"
   elif [ $status -ne 0 ]; then
-    echo "KILLED $id by $test"
+    echo "KILLED $id by $test ($took)"
   else
-    echo "SURVIVED $id: $test ($file:$line)"
+    echo "SURVIVED $id: $test ($file:$line, $took)"
   fi
   rm -rf "$tree"
 }
@@ -148,6 +151,9 @@ if [ "$waived" -gt 2 ]; then
   others=$((others + waived - 2))
 fi
 known_count=$(grep -c '^KNOWN' <<<"$results")
+if [ -n "${OBJCACHE:-}" ]; then
+  echo "compiler cache: $(ccache -s | grep -m2 -E '^ *(Hits|Misses):' | tr -s ' ' | tr '\n' ' ')"
+fi
 echo "$waived waived, $known_count known survivors"
 echo "$killed passed, $((others + known_count)) failed"
 [ "$others" -eq 0 ]
