@@ -102,13 +102,15 @@ done)
 # Every module that carries a top-level mutant is kept a class of its own and
 # the C++ files are not grouped, so that a copy recompiles little more than its
 # mutated module and takes the rest from the cache that the baseline filled.
+# The precompiled header is not used, because its file differs from copy to
+# copy and every file that includes it would miss the cache.
 {
   echo '`verilator_config'
   awk -F'\t' '$7 ~ /^top:/ { print $3 }' <<<"$rows" | sort -u | while read -r file; do
     echo "no_inline -module \"$(basename "$file" .sv)\""
   done
 } > "$work/separate.vlt"
-export BUILD_OPTS="--output-groups 0 $work/separate.vlt"
+export BUILD_OPTS="--output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= $work/separate.vlt"
 
 # the top-level tests must pass on the unchanged tree first, which also fills the cache
 top_tests=$(cut -f7 <<<"$rows" | grep '^top:' | sort -u)
