@@ -408,3 +408,93 @@ values. A record is joined to its descriptor by SEQ.
 Two planned points cannot be seen at the ports and have no cover point: a
 full hold table and a bank allocation granted from the reserve. The unit
 checkers are the place for them.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` in a fresh clone with an empty home folder. The script
+installs ccache from Debian when it is missing, fails when any other tool is
+missing, and keeps every cache in ``build/``. Three groups start together
+and share no files: lint, elab and formal, then ``make test`` followed by
+``make coverage-report``, and ``make mutants``. The exit code and time of
+each step are printed with the total.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Step
+     - What it runs
+     - Requirement
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on ``mpim_full`` and ``mpim_intmove``
+     - lint of each shipped build
+   * - ``make elab``
+     - Yosys reads each build at full size with its hierarchy kept and
+       finds no latch, no undriven or multiply driven net and no
+       combinational loop inside a module. A second run reads each build
+       flattened at four ports and four commands and finds no
+       combinational loop across modules
+     - elab
+   * - ``make formal``
+     - The sequencer and vault port proofs of ``dv/formal``
+     - formal
+   * - ``make test``
+     - The model self-check, the sequencer, operand-buffer and FMA
+       testbenches, and the ``ci`` tier of the test list
+     - test, and the stated targets
+   * - ``make coverage-report``
+     - Line and branch coverage of the four-port runs of ``make test``,
+       and the ``cp_`` cover points
+     - coverage
+   * - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` whose unit is listed in
+       ``dv/mutants/enabled_units.txt``
+     - mutants
+
+Every four-port line of the test list is in the ``ci`` tier except
+``lower_read_tags`` on ``intmove4``, a known issue. Of the 95 full-size
+lines, ``make test`` keeps 13 on ``full``: the target tests, which are
+specified at 32 ports and 32 commands, one random mix, one link case,
+``passthrough`` and ``wgap``. It therefore builds ``full`` but not
+``intmove`` at full size. The other 82 full-size lines run only in ``make
+test-full``, because the two full-size builds and their runs take hours on
+two cores. The ``intmove`` build is checked at full size by lint and elab
+in CI.
+
+Mutants
+~~~~~~~
+
+A row of the mutant table names one test. A unit row names a make target of
+a unit testbench with one seed. A top-level row names a test on
+``intmove4`` and sets its cycle watchdog (``+TIMEOUT``) to about four times
+the cycles that test takes on the unchanged design, so that a mutant that
+hangs the block fails in seconds rather than after the default 400,000
+cycles. Every watchdog value is checked by the baseline run, in which the
+row's test must pass on the unchanged tree.
+
+Each mutant is built in a copy of the tree. The modules that carry a
+top-level mutant are kept as classes of their own (``no_inline``), the C++
+files are not grouped and the precompiled header is not used, so ccache
+serves every file of a copy except those of the mutated module and of the
+testbench scheduling code that depends on it. The baseline build fills
+the cache. These options apply to the mutant copies only, and ``make test``
+builds as before.
+
+Checks outside CI
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Reason
+   * - ``make test-full``
+     - Every line of the test list, with the ``intmove`` build at full
+       size. Two full-size builds and 95 full-size runs take hours on two
+       cores
+   * - ``make model``
+     - The Murphi models run outside CI by rule
+   * - ``make synth``
+     - Synthesis and timing are release checks

@@ -121,6 +121,11 @@ export build_dir test_timeout COVERAGE
 # run by make test) or full (make test-full only). TIER=ci keeps the ci lines.
 # xargs -L would join a line that ends in a blank to the next one.
 tests=$(grep -vE '^\s*(#|$)' "$list" | awk -v want="${TIER:-}" '
+  NF < 3 || $2 !~ /^[0-9]+$/ {
+    print "unparsed line in the test list: " $0 > "/dev/stderr"
+    bad = 1
+    next
+  }
   {
     tier = "ci"
     first = 4
@@ -138,7 +143,10 @@ tests=$(grep -vE '^\s*(#|$)' "$list" | awk -v want="${TIER:-}" '
     for (i = first; i <= NF; i++) line = line " " $i
     print line
   }
-  END { exit bad }') || exit 1
+  END { exit bad }') || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
 if [ -z "$tests" ]; then
   echo "no tests in $list${TIER:+ for tier $TIER}"
   echo "0 passed, 1 failed"
