@@ -456,11 +456,12 @@ Every four-port line of the test list is in the ``ci`` tier except
 ``lower_read_tags`` on ``intmove4``, a known issue. Of the 95 full-size
 lines, ``make test`` keeps 13 on ``full``: the target tests, which are
 specified at 32 ports and 32 commands, one random mix, one link case,
-``passthrough`` and ``wgap``. It therefore builds ``full`` but not
-``intmove`` at full size. The other 82 full-size lines run only in ``make
-test-full``, because the two full-size builds and their runs take hours on
-two cores. The ``intmove`` build is checked at full size by lint and elab
-in CI.
+``passthrough`` and ``wgap``. The other 82 run only in ``make test-full``,
+so CI builds ``full`` but not ``intmove`` at full size, and the ``intmove``
+build is checked at full size by lint and elab only. Three corner cases
+(a destination overlapping a source, a vault error on a forwarded sector
+and a host write before the fetch) have full-size lines only and are not
+run in CI.
 
 Mutants
 ~~~~~~~
@@ -476,9 +477,9 @@ row's test must pass on the unchanged tree.
 Each mutant is built in a copy of the tree. The modules that carry a
 top-level mutant are kept as classes of their own (``no_inline``), the C++
 files are not grouped and the precompiled header is not used, so ccache
-serves every file of a copy except those of the mutated module and of the
-testbench scheduling code that depends on it. The baseline build fills
-the cache. These options apply to the mutant copies only, and ``make test``
+serves every file of a copy except the few of the mutated module (and, for
+some mutants, of testbench code scheduled with it). The baseline build
+fills the cache. These options apply to the mutant copies only, and ``make test``
 builds as before.
 
 Checks outside CI
@@ -492,8 +493,8 @@ Checks outside CI
      - Reason
    * - ``make test-full``
      - Every line of the test list, with the ``intmove`` build at full
-       size. Two full-size builds and 95 full-size runs take hours on two
-       cores
+       size, which takes about ten minutes of CPU to build. CI runs past its
+       aim without it
    * - ``make model``
      - The Murphi models run outside CI by rule
    * - ``make synth``
