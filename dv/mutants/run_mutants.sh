@@ -54,7 +54,7 @@ run_one() {
   local status
   case "$test" in
     top:*)
-      if grep -qx "${test#top:}" "$work/baseline_failed" 2> /dev/null; then
+      if grep -qx "${test#top:}" "$work/baseline_failed"; then
         echo "UNTESTED $id: its tests fail without the mutant"
         rm -rf "$tree"
         return
@@ -69,6 +69,11 @@ run_one() {
       fi
       ;;
     *)
+      if grep -qx "$test" "$work/baseline_failed"; then
+        echo "UNTESTED $id: $test fails without the mutant"
+        rm -rf "$tree"
+        return
+      fi
       (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" $test > "$tree/out.txt" 2>&1)
       status=$?
       grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2> /dev/null && status=255
@@ -112,9 +117,27 @@ done)
 } > "$work/separate.vlt"
 export BUILD_OPTS="--output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= $work/separate.vlt"
 
+# A unit row's target must pass on the unchanged tree, or its row decides
+# nothing. These baselines run beside that of the top-level tests.
+unit_tests=$(cut -f7 <<<"$rows" | grep -v '^top:' | sort -u)
+: > "$work/unit_baseline"
+if [ -n "$unit_tests" ]; then
+  copy_tree "$work/unit_base"
+  while read -r test; do
+    if (cd "$work/unit_base" && make --no-print-directory BUILD_DIR="$work/unit_base/build" $test \
+      > "$work/unit_base/out.txt" 2>&1); then
+      echo "PASS $test"
+    else
+      echo "FAIL $test"
+    fi
+  done <<<"$unit_tests" > "$work/unit_baseline" &
+  unit_pid=$!
+fi
+
 # the top-level tests must pass on the unchanged tree first, which also fills the cache
 top_tests=$(cut -f7 <<<"$rows" | grep '^top:' | sort -u)
 baseline=""
+: > "$work/baseline_failed"
 if [ -n "$top_tests" ]; then
   copy_tree "$work/base"
   while read -r test; do
@@ -128,6 +151,12 @@ if [ -n "$top_tests" ]; then
   done <<<"$top_tests" > "$work/baseline_failed"
   baseline=$(grep -v "passed, [0-9]* failed$" "$work/base/out.txt" | sed 's/^/baseline: /')
   rm -rf "$work/base"
+fi
+if [ -n "$unit_tests" ]; then
+  wait "$unit_pid"
+  rm -rf "$work/unit_base"
+  grep '^FAIL ' "$work/unit_baseline" | cut -d' ' -f2- >> "$work/baseline_failed"
+  baseline+="${baseline:+$'\n'}$(sed 's/^/baseline: /' "$work/unit_baseline")"
 fi
 
 results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
