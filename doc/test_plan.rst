@@ -472,7 +472,8 @@ a unit testbench with one seed. A top-level row names a test on
 the cycles that test takes on the unchanged design, so that a mutant that
 hangs the block fails in seconds rather than after the default 400,000
 cycles. Every watchdog value is checked by the baseline run, in which the
-row's test must pass on the unchanged tree.
+row's test must pass on the unchanged tree. A unit row's target must pass
+there too, or the row is reported untested and the step fails.
 
 Each mutant is built in a copy of the tree. The modules that carry a
 top-level mutant are kept as classes of their own (``no_inline``), the C++
