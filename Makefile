@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab loops test test-full test-top test-quick mutants model clean
+.PHONY: all lint elab test test-full test-top test-quick mutants model clean
 
 all: lint elab test
 
