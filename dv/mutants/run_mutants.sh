@@ -20,14 +20,15 @@ parallel=$((jobs / 2))
 [ "$parallel" -lt 1 ] && parallel=1
 export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900}
 
-# each copy compiles the same C++ apart from the mutated module, so the
-# compiler cache of dv/run_tests.sh is shared by every copy
-export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
-# the unit testbench builds use it too
+# each copy compiles the same C++ apart from the mutated module, so every
+# copy shares one compiler cache, kept apart from that of make test so that
+# its hit rate can be read
+export CCACHE_DIR=$root/build/ccache-mutants CCACHE_BASEDIR=$root
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
+[ -n "${OBJCACHE:-}" ] && ccache -z > /dev/null
 
 copy_tree() {
   mkdir -p "$1"
@@ -43,7 +44,7 @@ top_list() {
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
-  local tree="$work/$id"
+  local tree="$work/$id" began=$SECONDS
   copy_tree "$tree"
   if ! python3 "$root/dv/mutants/apply.py" "$tree/$file" "$line" "$old" "$new"; then
     echo "GONE $id: $file no longer holds the drawn text"
@@ -53,7 +54,7 @@ run_one() {
   local status
   case "$test" in
     top:*)
-      if grep -qx "${test#top:}" "$work/baseline_failed" 2> /dev/null; then
+      if grep -qx "${test#top:}" "$work/baseline_failed"; then
         echo "UNTESTED $id: its tests fail without the mutant"
         rm -rf "$tree"
         return
@@ -68,19 +69,26 @@ run_one() {
       fi
       ;;
     *)
+      if grep -qx "$test" "$work/baseline_failed"; then
+        echo "UNTESTED $id: $test fails without the mutant"
+        rm -rf "$tree"
+        return
+      fi
       (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" $test > "$tree/out.txt" 2>&1)
       status=$?
       grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2> /dev/null && status=255
       ;;
   esac
+  local took="$((SECONDS - began)) s"
+  grep -q "^build .* done in" "$tree/out.txt" && took+=", $(grep -m1 -o 'build .* done in [0-9]* s' "$tree/out.txt")"
   if [ $status -eq 255 ]; then
     echo "NOBUILD $id: does not build"
   elif [ $status -eq 254 ]; then
     echo "TIMEOUT $id: $test ran past $TEST_TIMEOUT s of wall-clock time"
   elif [ $status -ne 0 ]; then
-    echo "KILLED $id by $test"
+    echo "KILLED $id by $test ($took)"
   else
-    echo "SURVIVED $id: $test ($file:$line)"
+    echo "SURVIVED $id: $test ($file:$line, $took)"
   fi
   rm -rf "$tree"
 }
@@ -96,9 +104,40 @@ rows=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done)
 
+# Every module that carries a top-level mutant is kept a class of its own and
+# the C++ files are not grouped, so that a copy recompiles little more than its
+# mutated module and takes the rest from the cache that the baseline filled.
+# The precompiled header is not used, because its file differs from copy to
+# copy and every file that includes it would miss the cache.
+{
+  echo '`verilator_config'
+  awk -F'\t' '$7 ~ /^top:/ { print $3 }' <<<"$rows" | sort -u | while read -r file; do
+    echo "no_inline -module \"$(basename "$file" .sv)\""
+  done
+} > "$work/separate.vlt"
+export BUILD_OPTS="--output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= $work/separate.vlt"
+
+# A unit row's target must pass on the unchanged tree, or its row decides
+# nothing. These baselines run beside that of the top-level tests.
+unit_tests=$(cut -f7 <<<"$rows" | grep -v '^top:' | sort -u)
+: > "$work/unit_baseline"
+if [ -n "$unit_tests" ]; then
+  copy_tree "$work/unit_base"
+  while read -r test; do
+    if (cd "$work/unit_base" && make --no-print-directory BUILD_DIR="$work/unit_base/build" $test \
+      > "$work/unit_base/out.txt" 2>&1); then
+      echo "PASS $test"
+    else
+      echo "FAIL $test"
+    fi
+  done <<<"$unit_tests" > "$work/unit_baseline" &
+  unit_pid=$!
+fi
+
 # the top-level tests must pass on the unchanged tree first, which also fills the cache
 top_tests=$(cut -f7 <<<"$rows" | grep '^top:' | sort -u)
 baseline=""
+: > "$work/baseline_failed"
 if [ -n "$top_tests" ]; then
   copy_tree "$work/base"
   while read -r test; do
@@ -112,6 +151,12 @@ if [ -n "$top_tests" ]; then
   done <<<"$top_tests" > "$work/baseline_failed"
   baseline=$(grep -v "passed, [0-9]* failed$" "$work/base/out.txt" | sed 's/^/baseline: /')
   rm -rf "$work/base"
+fi
+if [ -n "$unit_tests" ]; then
+  wait "$unit_pid"
+  rm -rf "$work/unit_base"
+  grep '^FAIL ' "$work/unit_baseline" | cut -d' ' -f2- >> "$work/baseline_failed"
+  baseline+="${baseline:+$'\n'}$(sed 's/^/baseline: /' "$work/unit_baseline")"
 fi
 
 results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
@@ -137,6 +182,9 @@ if [ "$waived" -gt 2 ]; then
   others=$((others + waived - 2))
 fi
 known_count=$(grep -c '^KNOWN' <<<"$results")
+if [ -n "${OBJCACHE:-}" ]; then
+  echo "compiler cache: $(ccache -s | grep -m2 -E '^ *(Hits|Misses):' | tr -s ' ' | tr '\n' ' ')"
+fi
 echo "$waived waived, $known_count known survivors"
 echo "$killed passed, $((others + known_count)) failed"
 [ "$others" -eq 0 ]
