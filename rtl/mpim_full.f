@@ -6,9 +6,12 @@ rtl/mpim_host_pkg.sv
 rtl/mpim_host_order.sv
 rtl/mpim_host_accept.sv
 rtl/mpim_host_hazard.sv
+rtl/mpim_host_rbuf_store.sv
 rtl/mpim_host_rbuf.sv
 rtl/mpim_host_read.sv
 rtl/mpim_host_write_hold.sv
+rtl/mpim_host_write_stream.sv
+rtl/mpim_host_write_rsp.sv
 rtl/mpim_host_write.sv
 rtl/mpim_host_port.sv
 rtl/mpim_vault_port.sv

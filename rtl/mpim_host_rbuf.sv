@@ -49,15 +49,12 @@ module mpim_host_rbuf
 
   localparam int unsigned NumBanks = 4;
   localparam int unsigned BankW = 2;
-  localparam int unsigned RowW = SlotW + 1;
-  localparam int unsigned BankDepth = 2 * Slots;
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned BeatCntW = BeatIdxW + 1;
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [BurstW-1:0] burst_t;
-  typedef logic [RowW-1:0] row_t;
 
   // slot table
   logic [Slots-1:0] slot_free_q;
@@ -85,33 +82,17 @@ module mpim_host_rbuf
   burst_t burst_release_idx;
   burst_t burst_alloc_idx;
 
-  // two-beat skid per port, so that the ready to the vault port is a flop
-  logic [NumPorts-1:0] skid_head_valid_q;
-  piece_rdata_t [NumPorts-1:0] skid_head_q;
-  logic [NumPorts-1:0] skid_spare_valid_q;
-  piece_rdata_t [NumPorts-1:0] skid_spare_q;
-  logic [NumPorts-1:0] skid_take;
-  logic [NumPorts-1:0] skid_pop;
-  logic [NumPorts-1:0] skid_head_load;
-
-  // beats at the skid heads
+  // skid heads and the beats written from them
+  logic [NumPorts-1:0] head_valid;
+  piece_rdata_t [NumPorts-1:0] head;
   slot_t [NumPorts-1:0] in_slot;
-  beat_idx_t [NumPorts-1:0] in_beat;
-  logic [NumBanks-1:0][NumPorts-1:0] bank_req;
-  logic [NumBanks-1:0][NumPorts-1:0] bank_grant;
-  /* verilator lint_off UNUSED */
-  // the one-hot grant selects the data, the index only the slot
-  logic [NumBanks-1:0][PortW-1:0] bank_grant_port;
-  /* verilator lint_on UNUSED */
-  logic [NumBanks-1:0] wr_valid;
-  slot_t [NumBanks-1:0] wr_slot;
-  beat_idx_t [NumBanks-1:0] wr_beat;
-  beat_data_t [NumBanks-1:0] wr_data;
-  logic [NumBanks-1:0] wr_err;
-  logic [NumBanks-1:0] ram_wr_valid_q;
-  row_t [NumBanks-1:0] ram_wr_row_q;
-  beat_data_t [NumBanks-1:0] ram_wr_data_q;
+  logic [NumBanks-1:0] fill_valid;
+  slot_t [NumBanks-1:0] fill_slot;
+  beat_idx_t [NumBanks-1:0] fill_beat;
+  logic [NumBanks-1:0] fill_err;
+  logic [NumBanks-1:0] write_busy;
   logic [Slots-1:0] slot_fill;
+  beat_data_t [NumBanks-1:0] bank_rdata;
 
   // next host beat, registered so that the cut-through path starts from flops
   logic tgt_valid_q;
@@ -189,14 +170,9 @@ module mpim_host_rbuf
   logic ram_last_q;
   logic [HostIdW-1:0] ram_id_q;
   logic ram_slot_odd_q;
-  row_t ram_row;
   host_r_t cut_beat;
   logic cut_bypass;
 
-  logic [NumBanks-1:0] bank_req_en;
-  logic [NumBanks-1:0] bank_write;
-  row_t [NumBanks-1:0] bank_addr;
-  beat_data_t [NumBanks-1:0] bank_rdata;
 
   logic out_push;
   host_r_t out_push_data;
@@ -211,112 +187,44 @@ module mpim_host_rbuf
   assign slot_free_o  = slot_free_q;
   assign slot_avail_o = slot_avail_q;
 
-  // bank of a beat: slot parity and beat parity, so one host beat is one row of two banks
-  function automatic logic [BankW-1:0] bank_of(logic slot_odd, logic beat_odd);
-    return {slot_odd, beat_odd};
-  endfunction
 
-  function automatic row_t row_of(logic [SlotW-2:0] slot_pair, logic [1:0] pair);
-    return {slot_pair, pair};
-  endfunction
+  // skid buffers and the return ram
+  mpim_host_rbuf_store #(
+    .NumPorts(NumPorts),
+    .Slots(Slots)
+  ) u_store (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .vp_host_r_valid_i(vp_host_r_valid_i),
+    .vp_host_r_i(vp_host_r_i),
+    .host_vp_r_ready_o(host_vp_r_ready_o),
+    .head_valid_o(head_valid),
+    .head_o(head),
+    .slot_count_i(slot_count_q),
+    .cut_i(launch_cut),
+    .cut_port_i(tgt_port_q),
+    .fill_valid_o(fill_valid),
+    .fill_slot_o(fill_slot),
+    .fill_beat_o(fill_beat),
+    .fill_err_o(fill_err),
+    .write_busy_o(write_busy),
+    .read_i(launch && launch_ram),
+    .read_slot_i(tgt_slot_q),
+    .read_pair_i(tgt_beat_q),
+    .rdata_o(bank_rdata)
+  );
 
-  // skid buffers
-  assign host_vp_r_ready_o = {NumPorts{rst_ni}} & ~skid_spare_valid_q;
-  assign skid_take = vp_host_r_valid_i & host_vp_r_ready_o;
-  assign skid_head_load = ~skid_head_valid_q | skid_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skid_head_valid_q  <= '0;
-      skid_spare_valid_q <= '0;
-    end else begin
-      for (int port = 0; port < NumPorts; port++) begin
-        if (skid_head_load[port]) begin
-          skid_head_valid_q[port]  <= skid_spare_valid_q[port] || skid_take[port];
-          skid_spare_valid_q[port] <= 1'b0;
-        end else if (skid_take[port]) begin
-          skid_spare_valid_q[port] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int port = 0; port < NumPorts; port++) begin
-      if (skid_head_load[port] && skid_spare_valid_q[port]) begin
-        skid_head_q[port] <= skid_spare_q[port];
-      end else if (skid_head_load[port] && skid_take[port]) begin
-        skid_head_q[port] <= vp_host_r_i[port];
-      end
-      if (!skid_head_load[port] && skid_take[port]) begin
-        skid_spare_q[port] <= vp_host_r_i[port];
-      end
-    end
-  end
-
-  // bank requests
-  always_comb begin
-    bank_req = '0;
-    for (int port = 0; port < NumPorts; port++) begin
-      in_slot[port] = skid_head_q[port].piece[SlotW-1:0];
-      in_beat[port] = slot_count_q[in_slot[port]][BeatIdxW-1:0];
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        bank_req[bank][port] = skid_head_valid_q[port] &&
-            (bank_of(in_slot[port][0], in_beat[port][0]) == BankW'(bank));
-      end
-    end
-  end
-
-  // one write per bank and cycle
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_arb
-    mpim_rr_arb #(
-      .NumReq(NumPorts)
-    ) u_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(bank_req[bank]),
-      .advance_i(1'b1),
-      .grant_o(bank_grant[bank]),
-      .grant_idx_o(bank_grant_port[bank]),
-      .grant_valid_o(wr_valid[bank])
-    );
-
-    // and-or selects on the one-hot grant, so no index is decoded on the data path
-    always_comb begin
-      wr_slot[bank] = '0;
-      wr_beat[bank] = '0;
-      wr_data[bank] = '0;
-      wr_err[bank]  = 1'b0;
-      for (int port = 0; port < NumPorts; port++) begin
-        if (bank_grant[bank][port]) begin
-          wr_slot[bank] = wr_slot[bank] | in_slot[port];
-          wr_beat[bank] = wr_beat[bank] | in_beat[port];
-          wr_data[bank] = wr_data[bank] | skid_head_q[port].data;
-          wr_err[bank]  = wr_err[bank] | skid_head_q[port].err;
-        end
-      end
-    end
-  end
-
-  // a head leaves with its bank write or as the high half of a cut-through beat, so a port
-  // waits only on a bank conflict, never on host data
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      skid_pop[port] = skid_head_valid_q[port];
-      for (int bank = 0; bank < NumBanks; bank++) begin
-        if (bank_req[bank][port] && !bank_grant[bank][port] &&
-            !(launch_cut && (tgt_port_q == PortW'(port)))) begin
-          skid_pop[port] = 1'b0;
-        end
-      end
+      in_slot[port] = head[port].piece[SlotW-1:0];
     end
   end
 
   always_comb begin
     slot_fill = '0;
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (wr_valid[bank]) begin
-        slot_fill[wr_slot[bank]] = 1'b1;
+      if (fill_valid[bank]) begin
+        slot_fill[fill_slot[bank]] = 1'b1;
       end
     end
     if (launch_cut) begin
@@ -421,13 +329,13 @@ module mpim_host_rbuf
   // the lowest arriving port as a one-hot, so that its slot is an and-or select
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      arrive_port[port] = skid_head_valid_q[port] && lead_ready_q[in_slot[port]] &&
+      arrive_port[port] = head_valid[port] && lead_ready_q[in_slot[port]] &&
           (slot_count_q[in_slot[port]] == '0) && (in_slot[port] != tgt_slot_q);
     end
     arrive_first = arrive_port & ~(arrive_port - 1'b1);
-    arrive_any = arrive_port != '0;
-    arrive_idx = '0;
-    arrive_slot = '0;
+    arrive_any   = arrive_port != '0;
+    arrive_idx   = '0;
+    arrive_slot  = '0;
     for (int port = 0; port < NumPorts; port++) begin
       if (arrive_first[port]) begin
         arrive_idx  = arrive_idx | PortW'(port);
@@ -445,8 +353,8 @@ module mpim_host_rbuf
   assign tgt_piece_end = tgt_err_q || (tgt_beat_q == slot_beats_m1_q[tgt_slot_q]);
   assign tgt_next_ok = tgt_err_q || !tgt_piece_end || (tgt_left_q == '0) ||
       slot_next_valid_q[tgt_slot_q];
-  assign tgt_in = skid_head_q[tgt_port_q];
-  assign tgt_in_valid = skid_head_valid_q[tgt_port_q];
+  assign tgt_in = head[tgt_port_q];
+  assign tgt_in_valid = head_valid[tgt_port_q];
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && tgt_in_valid &&
       (tgt_in.piece == HostPieceW'(tgt_slot_q));
 
@@ -455,8 +363,8 @@ module mpim_host_rbuf
   assign launch_zero = tgt_valid_q && tgt_err_q && !ram_pending_q;
 
   assign launch_ram = tgt_valid_q && !tgt_err_q && tgt_next_ok &&
-      (tgt_count >= BeatCntW'({tgt_beat_q, 1'b1}) + 1'b1) && !ram_wr_valid_q[tgt_low_bank] &&
-      !ram_wr_valid_q[tgt_high_bank];
+      (tgt_count >= BeatCntW'({tgt_beat_q, 1'b1}) + 1'b1) && !write_busy[tgt_low_bank] &&
+      !write_busy[tgt_high_bank];
 
   // the high half is taken straight from the port, the low half was captured a beat earlier
   assign launch_cut = space_ok && tgt_in_match && tgt_next_ok && !ram_pending_q && low_valid_q &&
@@ -553,8 +461,8 @@ module mpim_host_rbuf
 
   always_ff @(posedge clk_i) begin
     if (retarget) begin
-      low_q <= skid_head_q[arrive_idx].data;
-      low_err_q <= skid_head_q[arrive_idx].err;
+      low_q <= head[arrive_idx].data;
+      low_err_q <= head[arrive_idx].err;
       low_slot_q <= arrive_slot;
       low_beat_q <= '0;
     end else if (low_capture) begin
@@ -635,53 +543,12 @@ module mpim_host_rbuf
       slot_lead_id_q[burst_start_slot_i] <= burst_id[burst_start_idx_i];
     end
     for (int bank = 0; bank < NumBanks; bank++) begin
-      if (wr_valid[bank]) begin
-        slot_err_q[wr_slot[bank]][wr_beat[bank]] <= wr_err[bank];
+      if (fill_valid[bank]) begin
+        slot_err_q[fill_slot[bank]][fill_beat[bank]] <= fill_err[bank];
       end
     end
   end
 
-  // return ram, four banks with fills first. A fill is written one cycle after
-  // its arbitration so that the port mux ends in flops rather than at the macro.
-  assign ram_row = row_of(tgt_slot_q[SlotW-1:1], tgt_beat_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ram_wr_valid_q <= '0;
-    end else begin
-      ram_wr_valid_q <= wr_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int bank = 0; bank < NumBanks; bank++) begin
-      if (wr_valid[bank]) begin
-        ram_wr_row_q[bank]  <= row_of(wr_slot[bank][SlotW-1:1], wr_beat[bank][2:1]);
-        ram_wr_data_q[bank] <= wr_data[bank];
-      end
-    end
-  end
-
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    localparam bit SlotOdd = (bank >= 2);
-
-    assign bank_write[bank] = ram_wr_valid_q[bank];
-    assign bank_req_en[bank] = ram_wr_valid_q[bank] ||
-        (launch && launch_ram && (tgt_slot_q[0] == SlotOdd));
-    assign bank_addr[bank] = ram_wr_valid_q[bank] ? ram_wr_row_q[bank] : ram_row;
-
-    mpim_ram_1rw #(
-      .Depth(BankDepth),
-      .Width(VaultDataW)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (bank_req_en[bank]),
-      .write_i(bank_write[bank]),
-      .addr_i (bank_addr[bank]),
-      .wdata_i(ram_wr_data_q[bank]),
-      .rdata_o(bank_rdata[bank])
-    );
-  end
 
   // host r, a cut-through beat bypasses the empty output fifo
   assign cut_beat = '{

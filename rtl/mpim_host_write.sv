@@ -134,24 +134,9 @@ module mpim_host_write
   // write order and response merge
   logic write_free;
   write_idx_t write_alloc_idx;
-  logic [WriteBursts-1:0] write_head;
-  logic [WriteBursts-1:0][HostIdW-1:0] write_id;
-  logic [WriteBursts-1:0] write_issued_q;
-  logic [WriteBursts-1:0] write_wdone_q;
-  logic [WriteBursts-1:0] write_err_q;
-  logic [WriteBursts-1:0][NumPorts-1:0] write_pending_q;
-  logic [WriteBursts-1:0][NumPorts-1:0] write_rsp;
-  logic [WriteBursts-1:0] write_rsp_err;
-  logic [WriteBursts-1:0] write_complete;
-  /* verilator lint_off UNUSED */
-  // the arbiter index is used, its one-hot grant is not
-  logic [WriteBursts-1:0] b_grant;
-  /* verilator lint_on UNUSED */
-  write_idx_t b_idx;
-  logic b_any;
-  logic b_load;
-  logic b_valid_q;
-  host_b_t b_q;
+  logic [WriteBursts-1:0][NumPorts-1:0] write_pending;
+  logic [WriteBursts-1:0] write_issued;
+  logic [WriteBursts-1:0] write_error;
 
   // write issue stage, where a write with a hazard waits
   logic whaz_valid_q;
@@ -191,27 +176,14 @@ module mpim_host_write
   logic [WriteBufCountW-1:0] wbuf_low_count;
 
   // w streamer, one piece at a time with the next aw queued behind it
-  logic stream_active_q;
-  logic [PortW-1:0] stream_port_q;
-  beat_idx_t stream_beat_q;
-  beat_idx_t stream_last_q;
-  logic stream_next_valid_q;
-  logic [PortW-1:0] stream_next_port_q;
-  beat_idx_t stream_next_last_q;
-  logic stream_on_last;
-  logic stream_fire;
-  logic stream_finish;
   logic stream_takes_aw;
-  logic stream_hold_q;
-  logic [HoldIdxW-1:0] stream_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_base_q;
-  logic stream_release_q;
-  logic stream_next_hold_q;
-  logic [HoldIdxW-1:0] stream_next_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_next_base_q;
-  logic stream_next_release_q;
   logic stream_wbuf_busy;
+  logic stream_low_pop;
+  logic stream_high_pop;
+  logic [HoldIdxW-1:0] stream_hold_idx;
+  logic [HoldBeatW-1:0] stream_hold_beat_idx;
   host_wbeat_t stream_hold_beat;
+  logic stream_release;
 
   // waiting writes parked with their data, so later accesses pass them
   logic park;
@@ -245,7 +217,6 @@ module mpim_host_write
   /* verilator lint_on UNUSED */
   logic wbuf_low_valid;
   logic wbuf_high_valid;
-  logic [WriteBursts-1:0] write_acked;
 
   // write accept
   assign aw_legal = burst_legal(
@@ -364,14 +335,12 @@ module mpim_host_write
   // hazard check, forwards in arrival order
   assign whaz_beats = piece_beats(whaz_addr_q[1:0], whaz_left_q);
   assign whaz_port = whaz_addr_q[2+:PortW];
-  assign stream_on_last = stream_active_q && (stream_beat_q == stream_last_q);
-  assign stream_takes_aw = !stream_next_valid_q && (!stream_active_q || stream_on_last);
 
   // aw waits until the piece's data is buffered so that its w beats leave without a gap
   assign whaz_offer = whaz_valid_q && !whaz_blocked_q && (whaz_kind_q == KindPass) &&
       !parking_q && !aw_pick_hold && stream_takes_aw &&
       (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
-      !write_pending_q[whaz_entry_q][whaz_port];
+      !write_pending[whaz_entry_q][whaz_port];
   assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
   assign whaz_issued = whaz_valid_q &&
       ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
@@ -379,8 +348,6 @@ module mpim_host_write
 
   // a waiting write short enough for a hold entry moves there once the data
   // ahead of it has left the buffer, so that its own data is at the head
-  assign stream_wbuf_busy = (stream_active_q && !stream_hold_q) ||
-      (stream_next_valid_q && !stream_next_hold_q);
   assign park = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass) && !parking_q &&
       park_ready && !stream_wbuf_busy && (whaz_left_q <= BeatsW'(HoldWriteBeats));
   assign park_fill = parking_q && wbuf_low_valid && wbuf_high_valid;
@@ -433,18 +400,18 @@ module mpim_host_write
     .offer_last_o(hold_last),
     .keep_i(aw_shown_q && aw_shown_hold_q),
     .fire_i(hold_fire),
-    .read_hold_i(stream_hold_idx_q),
-    .read_beat_i(stream_base_q + HoldBeatW'(stream_beat_q[BeatIdxW-1:1])),
+    .read_hold_i(stream_hold_idx),
+    .read_beat_i(stream_hold_beat_idx),
     .read_beat_o(stream_hold_beat),
-    .release_i(stream_finish && stream_hold_q && stream_release_q),
-    .release_hold_i(stream_hold_idx_q),
+    .release_i(stream_release),
+    .release_hold_i(stream_hold_idx),
     .waiting_o(park_waiting)
   );
 
   // aw from a hold entry first, and a piece on show stays until taken
   assign aw_pick_hold = aw_shown_q ? aw_shown_hold_q : hold_offer;
   assign hold_show = aw_pick_hold && hold_offer && stream_takes_aw &&
-      !write_pending_q[hold_entry][hold_port];
+      !write_pending[hold_entry][hold_port];
   assign hold_fire = hold_show && vp_host_aw_ready_i[hold_port];
   assign aw_fire = whaz_fire || hold_fire;
   assign aw_entry = aw_pick_hold ? hold_entry : whaz_entry_q;
@@ -556,195 +523,78 @@ module mpim_host_write
 
 
   // w streamer
-  assign stream_fire = stream_active_q && vp_host_w_ready_i[stream_port_q];
-  assign stream_finish = stream_fire && stream_on_last;
-  assign wbuf_low_pop = (stream_fire && !stream_hold_q && !stream_beat_q[0]) || park_fill;
-  assign wbuf_high_pop = (stream_fire && !stream_hold_q && stream_beat_q[0]) || park_fill;
+  assign wbuf_low_pop = stream_low_pop || park_fill;
+  assign wbuf_high_pop = stream_high_pop || park_fill;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_active_q <= 1'b0;
-      stream_next_valid_q <= 1'b0;
-    end else if (!stream_active_q || stream_finish) begin
-      stream_active_q <= stream_next_valid_q || aw_fire;
-      stream_next_valid_q <= 1'b0;
-    end else if (aw_fire) begin
-      stream_next_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!stream_active_q || stream_finish) begin
-      stream_beat_q <= '0;
-      if (stream_next_valid_q) begin
-        stream_port_q <= stream_next_port_q;
-        stream_last_q <= stream_next_last_q;
-        stream_hold_q <= stream_next_hold_q;
-        stream_hold_idx_q <= stream_next_hold_idx_q;
-        stream_base_q <= stream_next_base_q;
-        stream_release_q <= stream_next_release_q;
-      end else begin
-        stream_port_q <= aw_port;
-        stream_last_q <= {aw_beats_m1, 1'b1};
-        stream_hold_q <= aw_pick_hold;
-        stream_hold_idx_q <= hold_idx;
-        stream_base_q <= hold_base;
-        stream_release_q <= hold_last;
-      end
-    end else begin
-      if (stream_fire) begin
-        stream_beat_q <= stream_beat_q + 1'b1;
-      end
-      if (aw_fire) begin
-        stream_next_port_q <= aw_port;
-        stream_next_last_q <= {aw_beats_m1, 1'b1};
-        stream_next_hold_q <= aw_pick_hold;
-        stream_next_hold_idx_q <= hold_idx;
-        stream_next_base_q <= hold_base;
-        stream_next_release_q <= hold_last;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      host_vp_w_valid_o[port] = stream_active_q && (stream_port_q == PortW'(port));
-      if (stream_hold_q) begin
-        host_vp_w_o[port] = '{
-            data: stream_beat_q[0] ? stream_hold_beat.data[HostDataW-1:HalfDataW] :
-                                     stream_hold_beat.data[HalfDataW-1:0],
-            strb: stream_beat_q[0] ? stream_hold_beat.strb[HostStrbW-1:HalfStrbW] :
-                                     stream_hold_beat.strb[HalfStrbW-1:0],
-            last: stream_on_last
-        };
-      end else begin
-        host_vp_w_o[port] = '{
-            data: stream_beat_q[0] ? wbuf_high.data : wbuf_low.data,
-            strb: stream_beat_q[0] ? wbuf_high.strb : wbuf_low.strb,
-            last: stream_on_last
-        };
-      end
-    end
-  end
-
-  // write bursts in acceptance order per id
-  mpim_host_order #(
-    .Entries(WriteBursts)
-  ) u_write_order (
+  mpim_host_write_stream #(
+    .NumPorts(NumPorts),
+    .HoldWrites(HoldWrites),
+    .HoldWriteBeats(HoldWriteBeats)
+  ) u_stream (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .free_valid_o(write_free),
-    .free_idx_o(write_alloc_idx),
+    .takes_aw_o(stream_takes_aw),
+    .buffer_busy_o(stream_wbuf_busy),
+    .aw_fire_i(aw_fire),
+    .aw_port_i(aw_port),
+    .aw_beats_m1_i(aw_beats_m1),
+    .aw_hold_i(aw_pick_hold),
+    .aw_hold_idx_i(hold_idx),
+    .aw_hold_base_i(hold_base),
+    .aw_hold_last_i(hold_last),
+    .buffer_beat_i(fill_beat),
+    .buffer_pop_low_o(stream_low_pop),
+    .buffer_pop_high_o(stream_high_pop),
+    .hold_idx_o(stream_hold_idx),
+    .hold_beat_o(stream_hold_beat_idx),
+    .hold_beat_i(stream_hold_beat),
+    .release_o(stream_release),
+    .host_vp_w_valid_o(host_vp_w_valid_o),
+    .host_vp_w_o(host_vp_w_o),
+    .vp_host_w_ready_i(vp_host_w_ready_i)
+  );
+
+  // write bursts in acceptance order per id, with the responses of their pieces
+  always_comb begin
+    for (int entry = 0; entry < WriteBursts; entry++) begin
+      write_issued[entry] = (whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) ||
+          (hold_fire && hold_last && (hold_entry == WriteIdxW'(entry)));
+      write_error[entry] = ((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
+          (whaz_entry_q == WriteIdxW'(entry));
+    end
+  end
+
+  mpim_host_write_rsp #(
+    .NumPorts(NumPorts),
+    .WriteBursts(WriteBursts)
+  ) u_rsp (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .free_o(write_free),
+    .alloc_idx_o(write_alloc_idx),
     .alloc_i(aw_take),
     .alloc_id_i(host_aw_i.id),
-    .release_i(b_load),
-    .release_idx_i(b_idx),
-    .head_o(write_head),
-    .id_o(write_id)
+    .wdone_i(wdone_set),
+    .wdone_idx_i(wdone_entry),
+    .aw_fire_i(aw_fire),
+    .aw_idx_i(aw_entry),
+    .aw_port_i(aw_port),
+    .issued_i(write_issued),
+    .error_i(write_error),
+    .pending_o(write_pending),
+    .acked_o(acked_o),
+    .vp_host_b_valid_i(vp_host_b_valid_i),
+    .vp_host_b_i(vp_host_b_i),
+    .host_b_o(host_b_o),
+    .host_b_valid_o(host_b_valid_o),
+    .host_b_ready_i(host_b_ready_i)
   );
-
-  // piece responses
-  always_comb begin
-    for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_rsp_err[entry] = 1'b0;
-      for (int port = 0; port < NumPorts; port++) begin
-        write_rsp[entry][port] = vp_host_b_valid_i[port] &&
-            (vp_host_b_i[port].piece == HostPieceW'(entry));
-        write_rsp_err[entry] = write_rsp_err[entry] ||
-            (write_rsp[entry][port] && vp_host_b_i[port].err);
-      end
-      write_complete[entry] = write_head[entry] && write_issued_q[entry] && write_wdone_q[entry] &&
-          (write_pending_q[entry] == '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_issued_q <= '0;
-      write_wdone_q <= '0;
-      write_err_q <= '0;
-      write_pending_q <= '0;
-    end else begin
-      for (int entry = 0; entry < WriteBursts; entry++) begin
-        if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
-          write_issued_q[entry] <= 1'b0;
-          write_err_q[entry] <= 1'b0;
-          write_pending_q[entry] <= '0;
-        end else begin
-          if ((whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) ||
-              (hold_fire && hold_last && (hold_entry == WriteIdxW'(entry)))) begin
-            write_issued_q[entry] <= 1'b1;
-          end
-          if (((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
-              (whaz_entry_q == WriteIdxW'(entry))) begin
-            write_err_q[entry] <= 1'b1;
-          end
-          if (write_rsp_err[entry]) begin
-            write_err_q[entry] <= 1'b1;
-          end
-          for (int port = 0; port < NumPorts; port++) begin
-            if (aw_fire && (aw_entry == WriteIdxW'(entry)) && (aw_port == PortW'(port))) begin
-              write_pending_q[entry][port] <= 1'b1;
-            end else if (write_rsp[entry][port]) begin
-              write_pending_q[entry][port] <= 1'b0;
-            end
-          end
-        end
-        if (wdone_set && (wdone_entry == WriteIdxW'(entry))) begin
-          write_wdone_q[entry] <= 1'b1;
-        end else if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
-          write_wdone_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // merged host b
-  mpim_rr_arb #(
-    .NumReq(WriteBursts)
-  ) u_b_arb (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .req_i(write_complete),
-    .advance_i(b_load),
-    .grant_o(b_grant),
-    .grant_idx_o(b_idx),
-    .grant_valid_o(b_any)
-  );
-
-  assign b_load = b_any && (!b_valid_q || host_b_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else if (!b_valid_q || host_b_ready_i) begin
-      b_valid_q <= b_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_load) begin
-      b_q <= '{id: write_id[b_idx], resp: write_err_q[b_idx] ? AxiRespSlvErr : AxiRespOkay};
-    end
-  end
-
-  assign host_b_o = b_q;
-  assign host_b_valid_o = b_valid_q;
-
-  // write responses back from every piece
-  always_comb begin
-    for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_acked[entry] = write_issued_q[entry] && write_wdone_q[entry] &&
-          (write_pending_q[entry] == '0);
-    end
-  end
 
   // ranges and checks
   assign accept_o = aw_take && (aw_kind == KindPass);
   assign accept_idx_o = write_alloc_idx;
   assign accept_first_o = wacc_push_data.first;
   assign accept_last_o = wacc_push_data.last;
-  assign acked_o = write_acked;
   assign check_page_o = page_t'(wacc.ax.addr[AddrW-1:12]);
   assign check_first_o = wacc.first;
   assign check_last_o = wacc.last;

@@ -404,7 +404,7 @@ bind mpim_host_port mpim_host_port_checker #(
   .hold_wait_src(u_write.u_hold.wait_src_q[u_write.u_hold.offer_idx]),
   .hold_wait_read(u_write.u_hold.wait_read_q[u_write.u_hold.offer_idx]),
   .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx]),
-  .skid_head_valid_q(u_rbuf.skid_head_valid_q),
-  .skid_spare_valid_q(u_rbuf.skid_spare_valid_q),
-  .skid_pop(u_rbuf.skid_pop)
+  .skid_head_valid_q(u_rbuf.u_store.skid_head_valid_q),
+  .skid_spare_valid_q(u_rbuf.u_store.skid_spare_valid_q),
+  .skid_pop(u_rbuf.u_store.skid_pop)
 );
