@@ -8,8 +8,8 @@ module mpim_host_write
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned WriteBufferBeats = 8,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldWrites = 2,
-  parameter int unsigned HoldWriteBeats = 4,
+  parameter int unsigned HoldPieces = 4,
+  parameter int unsigned HoldPieceBeats = 4,
   localparam int unsigned WriteIdxW = $clog2(WriteBursts)
 ) (
   input logic clk_i,
@@ -79,8 +79,8 @@ module mpim_host_write
   localparam int unsigned HalfDataW = HostDataW / 2;
   localparam int unsigned HalfStrbW = HostStrbW / 2;
   localparam int unsigned AheadW = 2;
-  localparam int unsigned HoldIdxW = (HoldWrites > 1) ? $clog2(HoldWrites) : 1;
-  localparam int unsigned HoldBeatW = $clog2(HoldWriteBeats);
+  localparam int unsigned HoldIdxW = (HoldPieces > 1) ? $clog2(HoldPieces) : 1;
+  localparam int unsigned HoldBeatW = $clog2(HoldPieceBeats);
 
   typedef logic [WriteIdxW-1:0] write_idx_t;
   typedef logic [AheadW-1:0] ahead_t;
@@ -135,7 +135,7 @@ module mpim_host_write
   logic write_free;
   write_idx_t write_alloc_idx;
   logic [WriteBursts-1:0][NumPorts-1:0] write_pending;
-  logic [WriteBursts-1:0] write_issued;
+  logic [WriteBursts-1:0] write_sent;
   logic [WriteBursts-1:0] write_error;
 
   // write issue stage, where a write with a hazard waits
@@ -163,6 +163,21 @@ module mpim_host_write
   logic whaz_fire;
   logic whaz_done;
   logic whaz_issued;
+  logic whaz_walked;
+  logic [WriteBursts-1:0] write_walked_q;
+
+  // pieces of a waiting write, each checked on the compares of the accept head
+  logic piece_mode;
+  logic piece_valid_q;
+  logic piece_blocked_q;
+  logic [QueueDepth-1:0] piece_wait_dst;
+  logic [QueueDepth-1:0] piece_wait_src;
+  logic [ReadBursts-1:0] piece_wait_read;
+  logic [WriteBursts-1:0] piece_wait_write;
+  logic [QueueDepth-1:0] piece_wait_dst_q;
+  logic [QueueDepth-1:0] piece_wait_src_q;
+  logic [ReadBursts-1:0] piece_wait_read_q;
+  logic [WriteBursts-1:0] piece_wait_write_q;
   logic desc_refused;
   logic refused_q;
 
@@ -185,9 +200,12 @@ module mpim_host_write
   host_wbeat_t stream_hold_beat;
   logic stream_release;
 
-  // waiting writes parked with their data, so later accesses pass them
+  // waiting pieces parked with their data, so later accesses pass them
   logic park;
+  logic park_last;
+  logic park_last_q;
   logic parking_q;
+  logic [WriteBursts-1:0] hold_owed;
   logic park_ready;
   logic park_fill;
   logic park_done;
@@ -198,8 +216,6 @@ module mpim_host_write
   logic [1:0] hold_beats_m1;
   logic [PortW-1:0] hold_port;
   logic [HoldIdxW-1:0] hold_idx;
-  logic [HoldBeatW-1:0] hold_base;
-  logic hold_last;
   logic hold_show;
   logic hold_fire;
   logic aw_shown_q;
@@ -329,27 +345,59 @@ module mpim_host_write
     .count_o(wbuf_high_count)
   );
 
-  // a write is checked one cycle after a descriptor ahead of it, once that command's range is known
-  assign wacc_pop = wacc_valid && (!whaz_valid_q || whaz_done) && !desc_resolve;
+  // a write is checked one cycle after a descriptor ahead of it, once that command's range is
+  // known, and one cycle after a waiting write, whose pieces hold the compares until it is done
+  assign wacc_pop = wacc_valid && (!whaz_valid_q || (whaz_done && !piece_mode)) && !desc_resolve;
 
   // hazard check, forwards in arrival order
   assign whaz_beats = piece_beats(whaz_addr_q[1:0], whaz_left_q);
   assign whaz_port = whaz_addr_q[2+:PortW];
 
   // aw waits until the piece's data is buffered so that its w beats leave without a gap
-  assign whaz_offer = whaz_valid_q && !whaz_blocked_q && (whaz_kind_q == KindPass) &&
+  assign whaz_offer = whaz_valid_q && (!whaz_blocked_q || (piece_valid_q && !piece_blocked_q)) &&
+      (whaz_kind_q == KindPass) &&
       !parking_q && !aw_pick_hold && stream_takes_aw &&
       (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
       !write_pending[whaz_entry_q][whaz_port];
   assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
   assign whaz_issued = whaz_valid_q &&
       ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
-  assign whaz_done = whaz_issued || park_done;
+  assign whaz_done = whaz_issued || (park_done && park_last_q);
+  assign whaz_walked = whaz_issued || (park && park_last);
 
-  // a waiting write short enough for a hold entry moves there once the data
-  // ahead of it has left the buffer, so that its own data is at the head
-  assign park = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass) && !parking_q &&
-      park_ready && !stream_wbuf_busy && (whaz_left_q <= BeatsW'(HoldWriteBeats));
+  // a waiting write is walked piece by piece. Its sector is compared where the accept head
+  // would be, against only what the whole write waits for, and the result is used a cycle
+  // later, so a piece is never taken on the compare of the piece before it.
+  assign piece_mode = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass);
+  assign piece_wait_dst = wait_dst_i & whaz_wait_dst_d;
+  assign piece_wait_src = wait_src_i & whaz_wait_src_d;
+  assign piece_wait_read = wait_read_i & whaz_wait_read_d;
+  assign piece_wait_write = wait_write_i & whaz_wait_write_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_valid_q <= 1'b0;
+      piece_blocked_q <= 1'b0;
+      piece_wait_dst_q <= '0;
+      piece_wait_src_q <= '0;
+      piece_wait_read_q <= '0;
+      piece_wait_write_q <= '0;
+    end else begin
+      piece_valid_q <= piece_mode && !whaz_fire && !park;
+      piece_blocked_q <= (piece_wait_dst != '0) || (piece_wait_src != '0) ||
+          (piece_wait_read != '0) || (piece_wait_write != '0);
+      piece_wait_dst_q <= piece_wait_dst;
+      piece_wait_src_q <= piece_wait_src;
+      piece_wait_read_q <= piece_wait_read;
+      piece_wait_write_q <= piece_wait_write;
+    end
+  end
+
+  // a piece that must wait moves to a hold entry once the data ahead of it has left the
+  // buffer, so that its own data is at the head
+  assign park = piece_mode && piece_valid_q && piece_blocked_q && !parking_q && park_ready &&
+      !stream_wbuf_busy;
+  assign park_last = whaz_left_q == BeatsW'(whaz_beats);
   assign park_fill = parking_q && wbuf_low_valid && wbuf_high_valid;
   assign fill_beat = '{
           data: {wbuf_high.data, wbuf_low.data},
@@ -358,9 +406,11 @@ module mpim_host_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parking_q <= 1'b0;
+      parking_q   <= 1'b0;
+      park_last_q <= 1'b0;
     end else if (park || park_done) begin
-      parking_q <= park;
+      parking_q   <= park;
+      park_last_q <= park && park_last;
     end
   end
 
@@ -369,8 +419,8 @@ module mpim_host_write
     .ReadBursts(ReadBursts),
     .WriteBursts(WriteBursts),
     .QueueDepth(QueueDepth),
-    .Entries(HoldWrites),
-    .Beats(HoldWriteBeats)
+    .Entries(HoldPieces),
+    .Beats(HoldPieceBeats)
   ) u_hold (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -378,11 +428,11 @@ module mpim_host_write
     .park_i(park),
     .park_entry_i(whaz_entry_q),
     .park_addr_i(whaz_addr_q),
-    .park_left_i(whaz_left_q),
-    .park_wait_dst_i(whaz_wait_dst_q),
-    .park_wait_src_i(whaz_wait_src_q),
-    .park_wait_read_i(whaz_wait_read_q),
-    .park_wait_write_i(whaz_wait_write_q),
+    .park_beats_i(BeatsW'(whaz_beats)),
+    .park_wait_dst_i(piece_wait_dst_q),
+    .park_wait_src_i(piece_wait_src_q),
+    .park_wait_read_i(piece_wait_read_q),
+    .park_wait_write_i(piece_wait_write_q),
     .fill_i(park_fill),
     .fill_beat_i(fill_beat),
     .fill_done_o(park_done),
@@ -396,8 +446,6 @@ module mpim_host_write
     .offer_beats_m1_o(hold_beats_m1),
     .offer_port_o(hold_port),
     .offer_hold_o(hold_idx),
-    .offer_base_o(hold_base),
-    .offer_last_o(hold_last),
     .keep_i(aw_shown_q && aw_shown_hold_q),
     .fire_i(hold_fire),
     .read_hold_i(stream_hold_idx),
@@ -405,6 +453,7 @@ module mpim_host_write
     .read_beat_o(stream_hold_beat),
     .release_i(stream_release),
     .release_hold_i(stream_hold_idx),
+    .owed_o(hold_owed),
     .waiting_o(park_waiting)
   );
 
@@ -489,7 +538,7 @@ module mpim_host_write
       whaz_addr_q  <= wacc.ax.addr[AddrW-1:6];
       whaz_left_q  <= BeatsW'(wacc.ax.len[5:0]) + 1'b1;
       whaz_desc_q  <= wacc.data;
-    end else if (whaz_fire) begin
+    end else if (whaz_fire || park) begin
       whaz_addr_q <= next_sector(whaz_addr_q[BeatAddrW-1:2]);
       whaz_left_q <= whaz_left_q - BeatsW'(whaz_beats);
     end
@@ -528,8 +577,8 @@ module mpim_host_write
 
   mpim_host_write_stream #(
     .NumPorts(NumPorts),
-    .HoldWrites(HoldWrites),
-    .HoldWriteBeats(HoldWriteBeats)
+    .HoldPieces(HoldPieces),
+    .HoldPieceBeats(HoldPieceBeats)
   ) u_stream (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -540,8 +589,6 @@ module mpim_host_write
     .aw_beats_m1_i(aw_beats_m1),
     .aw_hold_i(aw_pick_hold),
     .aw_hold_idx_i(hold_idx),
-    .aw_hold_base_i(hold_base),
-    .aw_hold_last_i(hold_last),
     .buffer_beat_i(fill_beat),
     .buffer_pop_low_o(stream_low_pop),
     .buffer_pop_high_o(stream_high_pop),
@@ -554,11 +601,26 @@ module mpim_host_write
     .vp_host_w_ready_i(vp_host_w_ready_i)
   );
 
+  // a write is sent once it has left the issue stage and no hold entry owes a piece of it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_walked_q <= '0;
+    end else begin
+      for (int entry = 0; entry < WriteBursts; entry++) begin
+        if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
+          write_walked_q[entry] <= 1'b0;
+        end else if (whaz_walked && (whaz_entry_q == WriteIdxW'(entry))) begin
+          write_walked_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign write_sent = write_walked_q & ~hold_owed;
+
   // write bursts in acceptance order per id, with the responses of their pieces
   always_comb begin
     for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_issued[entry] = (whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) ||
-          (hold_fire && hold_last && (hold_entry == WriteIdxW'(entry)));
       write_error[entry] = ((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
           (whaz_entry_q == WriteIdxW'(entry));
     end
@@ -579,7 +641,7 @@ module mpim_host_write
     .aw_fire_i(aw_fire),
     .aw_idx_i(aw_entry),
     .aw_port_i(aw_port),
-    .issued_i(write_issued),
+    .sent_i(write_sent),
     .error_i(write_error),
     .pending_o(write_pending),
     .acked_o(acked_o),
@@ -595,11 +657,12 @@ module mpim_host_write
   assign accept_idx_o = write_alloc_idx;
   assign accept_first_o = wacc_push_data.first;
   assign accept_last_o = wacc_push_data.last;
-  assign check_page_o = page_t'(wacc.ax.addr[AddrW-1:12]);
-  assign check_first_o = wacc.first;
-  assign check_last_o = wacc.last;
-  assign check_reads_o = wacc_mask[WriteMaskW-1:WriteBursts];
-  assign check_writes_o = wacc_mask[WriteBursts-1:0];
+  assign check_page_o = piece_mode ? page_t'(whaz_addr_q[BeatAddrW-1:6]) :
+      page_t'(wacc.ax.addr[AddrW-1:12]);
+  assign check_first_o = piece_mode ? whaz_addr_q[5:2] : wacc.first;
+  assign check_last_o = piece_mode ? whaz_addr_q[5:2] : wacc.last;
+  assign check_reads_o = piece_mode ? whaz_wait_read_q : wacc_mask[WriteMaskW-1:WriteBursts];
+  assign check_writes_o = piece_mode ? whaz_wait_write_q : wacc_mask[WriteBursts-1:0];
 
   // descriptor ordering
   assign desc_accept_o = aw_take && (aw_kind == KindDesc);

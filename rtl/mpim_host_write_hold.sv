@@ -6,7 +6,7 @@ module mpim_host_write_hold
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned Entries = 2,
+  parameter int unsigned Entries = 4,
   parameter int unsigned Beats = 4,
   localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1,
   localparam int unsigned BeatW = $clog2(Beats),
@@ -16,19 +16,19 @@ module mpim_host_write_hold
   input logic clk_i,
   input logic rst_ni,
 
-  // a waiting write moves in, then its data follows beat by beat
-  output logic                   park_ready_o,
-  input  logic                   park_i,
-  input  logic [  WriteIdxW-1:0] park_entry_i,
-  input  beat_addr_t             park_addr_i,
-  input  beats_t                 park_left_i,
-  input  logic [ QueueDepth-1:0] park_wait_dst_i,
-  input  logic [ QueueDepth-1:0] park_wait_src_i,
-  input  logic [ ReadBursts-1:0] park_wait_read_i,
-  input  logic [WriteBursts-1:0] park_wait_write_i,
-  input  logic                   fill_i,
-  input  host_wbeat_t                fill_beat_i,
-  output logic                   fill_done_o,
+  // a waiting piece moves in, then its data follows beat by beat
+  output logic                          park_ready_o,
+  input  logic                          park_i,
+  input  logic        [  WriteIdxW-1:0] park_entry_i,
+  input  beat_addr_t                    park_addr_i,
+  input  beats_t                        park_beats_i,
+  input  logic        [ QueueDepth-1:0] park_wait_dst_i,
+  input  logic        [ QueueDepth-1:0] park_wait_src_i,
+  input  logic        [ ReadBursts-1:0] park_wait_read_i,
+  input  logic        [WriteBursts-1:0] park_wait_write_i,
+  input  logic                          fill_i,
+  input  host_wbeat_t                   fill_beat_i,
+  output logic                          fill_done_o,
 
   // waits clear as commands and host accesses complete
   input logic [ QueueDepth-1:0] cmd_dst_live_i,
@@ -36,26 +36,25 @@ module mpim_host_write_hold
   input logic [ ReadBursts-1:0] read_active_i,
   input logic [WriteBursts-1:0] write_active_i,
 
-  // pieces of a write whose waits have cleared
-  output logic                 offer_o,
-  output logic [WriteIdxW-1:0] offer_entry_o,
-  output beat_addr_t           offer_addr_o,
-  output logic [          1:0] offer_beats_m1_o,
-  output logic [    PortW-1:0] offer_port_o,
-  output logic [   EntryW-1:0] offer_hold_o,
-  output logic [    BeatW-1:0] offer_base_o,
-  output logic                 offer_last_o,
-  input  logic                 keep_i,
-  input  logic                 fire_i,
+  // pieces whose waits have cleared
+  output logic                       offer_o,
+  output logic       [WriteIdxW-1:0] offer_entry_o,
+  output beat_addr_t                 offer_addr_o,
+  output logic       [          1:0] offer_beats_m1_o,
+  output logic       [    PortW-1:0] offer_port_o,
+  output logic       [   EntryW-1:0] offer_hold_o,
+  input  logic                       keep_i,
+  input  logic                       fire_i,
 
-  // w data of the streamed piece, and the end of its last piece
-  input  logic [EntryW-1:0] read_hold_i,
-  input  logic [ BeatW-1:0] read_beat_i,
-  output host_wbeat_t           read_beat_o,
-  input  logic              release_i,
-  input  logic [EntryW-1:0] release_hold_i,
+  // w data of the streamed piece, and its end
+  input  logic        [EntryW-1:0] read_hold_i,
+  input  logic        [ BeatW-1:0] read_beat_i,
+  output host_wbeat_t              read_beat_o,
+  input  logic                     release_i,
+  input  logic        [EntryW-1:0] release_hold_i,
 
-  output logic waiting_o
+  output logic [WriteBursts-1:0] owed_o,
+  output logic                   waiting_o
 );
 
   // entry state
@@ -65,8 +64,7 @@ module mpim_host_write_hold
   logic [Entries-1:0] ready_q;
   logic [Entries-1:0][WriteIdxW-1:0] entry_q;
   beat_addr_t [Entries-1:0] addr_q;
-  beats_t [Entries-1:0] left_q;
-  logic [Entries-1:0][BeatW-1:0] base_q;
+  logic [Entries-1:0][1:0] beats_m1_q;
   logic [Entries-1:0][QueueDepth-1:0] wait_dst_q;
   logic [Entries-1:0][QueueDepth-1:0] wait_src_q;
   logic [Entries-1:0][ReadBursts-1:0] wait_read_q;
@@ -89,13 +87,11 @@ module mpim_host_write_hold
   logic [EntryW-1:0] offer_idx;
   logic [EntryW-1:0] offer_pick;
   logic [EntryW-1:0] offer_idx_q;
-  logic [2:0] offer_beats;
-  logic offer_done;
 
   // lowest free entry, and the lowest ready entry to issue
   always_comb begin
-    free_any  = 1'b0;
-    free_idx  = '0;
+    free_any   = 1'b0;
+    free_idx   = '0;
     offer_any  = 1'b0;
     offer_pick = '0;
     for (int hold = Entries - 1; hold >= 0; hold--) begin
@@ -166,7 +162,7 @@ module mpim_host_write_hold
           if (fill_last && (fill_hold_q == EntryW'(hold))) begin
             filled_q[hold] <= 1'b1;
           end
-          if (offer_done && (offer_idx == EntryW'(hold))) begin
+          if (fire_i && (offer_idx == EntryW'(hold))) begin
             issued_q[hold] <= 1'b1;
           end
           if (release_i && (release_hold_i == EntryW'(hold))) begin
@@ -186,21 +182,16 @@ module mpim_host_write_hold
     if (park_i) begin
       fill_hold_q <= free_idx;
       fill_beat_q <= '0;
-      fill_left_q <= park_left_i;
+      fill_left_q <= park_beats_i;
     end else if (fill_i) begin
       fill_beat_q <= fill_beat_q + 1'b1;
       fill_left_q <= fill_left_q - 1'b1;
     end
     for (int hold = 0; hold < Entries; hold++) begin
       if (park_i && (free_idx == EntryW'(hold))) begin
-        entry_q[hold] <= park_entry_i;
-        addr_q[hold]  <= park_addr_i;
-        left_q[hold]  <= park_left_i;
-        base_q[hold]  <= '0;
-      end else if (fire_i && (offer_idx == EntryW'(hold))) begin
-        addr_q[hold] <= next_sector(addr_q[hold][BeatAddrW-1:2]);
-        left_q[hold] <= left_q[hold] - BeatsW'(offer_beats);
-        base_q[hold] <= base_q[hold] + BeatW'(offer_beats);
+        entry_q[hold]    <= park_entry_i;
+        addr_q[hold]     <= park_addr_i;
+        beats_m1_q[hold] <= 2'(park_beats_i - 1'b1);
       end
     end
   end
@@ -222,16 +213,22 @@ module mpim_host_write_hold
 
   assign read_beat_o = entry_beat[read_hold_i];
 
+  // writes with a piece still to issue
+  always_comb begin
+    owed_o = '0;
+    for (int hold = 0; hold < Entries; hold++) begin
+      if (valid_q[hold] && !issued_q[hold]) begin
+        owed_o[entry_q[hold]] = 1'b1;
+      end
+    end
+  end
+
   // issue
-  assign offer_beats = piece_beats(addr_q[offer_idx][1:0], left_q[offer_idx]);
-  assign offer_done = fire_i && (left_q[offer_idx] == BeatsW'(offer_beats));
   assign offer_o = offer_any;
   assign offer_entry_o = entry_q[offer_idx];
   assign offer_addr_o = addr_q[offer_idx];
-  assign offer_beats_m1_o = offer_beats[1:0] - 2'd1;
+  assign offer_beats_m1_o = beats_m1_q[offer_idx];
   assign offer_port_o = addr_q[offer_idx][2+:PortW];
   assign offer_hold_o = offer_idx;
-  assign offer_base_o = base_q[offer_idx];
-  assign offer_last_o = left_q[offer_idx] == BeatsW'(offer_beats);
 
 endmodule

@@ -21,7 +21,7 @@ module mpim_host_write_rsp
   input  logic                                 aw_fire_i,
   input  logic [  WriteIdxW-1:0]               aw_idx_i,
   input  logic [      PortW-1:0]               aw_port_i,
-  input  logic [WriteBursts-1:0]               issued_i,
+  input  logic [WriteBursts-1:0]               sent_i,
   input  logic [WriteBursts-1:0]               error_i,
   output logic [WriteBursts-1:0][NumPorts-1:0] pending_o,
   output logic [WriteBursts-1:0]               acked_o,
@@ -38,7 +38,6 @@ module mpim_host_write_rsp
 
   logic [WriteBursts-1:0] write_head;
   logic [WriteBursts-1:0][HostIdW-1:0] write_id;
-  logic [WriteBursts-1:0] write_issued_q;
   logic [WriteBursts-1:0] write_wdone_q;
   logic [WriteBursts-1:0] write_err_q;
   logic [WriteBursts-1:0][NumPorts-1:0] write_pending_q;
@@ -81,27 +80,22 @@ module mpim_host_write_rsp
         write_rsp_err[entry] = write_rsp_err[entry] ||
             (write_rsp[entry][port] && vp_host_b_i[port].err);
       end
-      write_complete[entry] = write_head[entry] && write_issued_q[entry] && write_wdone_q[entry] &&
+      write_complete[entry] = write_head[entry] && sent_i[entry] && write_wdone_q[entry] &&
           (write_pending_q[entry] == '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_issued_q <= '0;
       write_wdone_q <= '0;
       write_err_q <= '0;
       write_pending_q <= '0;
     end else begin
       for (int entry = 0; entry < WriteBursts; entry++) begin
         if (alloc_i && (alloc_idx_o == WriteIdxW'(entry))) begin
-          write_issued_q[entry] <= 1'b0;
           write_err_q[entry] <= 1'b0;
           write_pending_q[entry] <= '0;
         end else begin
-          if (issued_i[entry]) begin
-            write_issued_q[entry] <= 1'b1;
-          end
           if (error_i[entry] || write_rsp_err[entry]) begin
             write_err_q[entry] <= 1'b1;
           end
@@ -157,8 +151,7 @@ module mpim_host_write_rsp
   // write responses back from every piece
   always_comb begin
     for (int entry = 0; entry < WriteBursts; entry++) begin
-      acked_o[entry] = write_issued_q[entry] && write_wdone_q[entry] &&
-          (write_pending_q[entry] == '0);
+      acked_o[entry] = sent_i[entry] && write_wdone_q[entry] && (write_pending_q[entry] == '0);
     end
   end
 

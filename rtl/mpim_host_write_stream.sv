@@ -3,25 +3,23 @@ module mpim_host_write_stream
   import mpim_host_pkg::*;
 #(
   parameter int unsigned NumPorts = DefNumPorts,
-  parameter int unsigned HoldWrites = 2,
-  parameter int unsigned HoldWriteBeats = 4,
+  parameter int unsigned HoldPieces = 4,
+  parameter int unsigned HoldPieceBeats = 4,
   localparam int unsigned PortW = $clog2(NumPorts),
-  localparam int unsigned HoldIdxW = (HoldWrites > 1) ? $clog2(HoldWrites) : 1,
-  localparam int unsigned HoldBeatW = $clog2(HoldWriteBeats)
+  localparam int unsigned HoldIdxW = (HoldPieces > 1) ? $clog2(HoldPieces) : 1,
+  localparam int unsigned HoldBeatW = $clog2(HoldPieceBeats)
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   // piece whose aw is taken, streamed after the one in flight
-  output logic                 takes_aw_o,
-  output logic                 buffer_busy_o,
-  input  logic                 aw_fire_i,
-  input  logic [    PortW-1:0] aw_port_i,
-  input  logic [          1:0] aw_beats_m1_i,
-  input  logic                 aw_hold_i,
-  input  logic [ HoldIdxW-1:0] aw_hold_idx_i,
-  input  logic [HoldBeatW-1:0] aw_hold_base_i,
-  input  logic                 aw_hold_last_i,
+  output logic                takes_aw_o,
+  output logic                buffer_busy_o,
+  input  logic                aw_fire_i,
+  input  logic [   PortW-1:0] aw_port_i,
+  input  logic [         1:0] aw_beats_m1_i,
+  input  logic                aw_hold_i,
+  input  logic [HoldIdxW-1:0] aw_hold_idx_i,
 
   // data from the head of the write buffer or from a hold entry
   input  host_wbeat_t                 buffer_beat_i,
@@ -53,12 +51,8 @@ module mpim_host_write_stream
   logic stream_finish;
   logic stream_hold_q;
   logic [HoldIdxW-1:0] stream_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_base_q;
-  logic stream_release_q;
   logic stream_next_hold_q;
   logic [HoldIdxW-1:0] stream_next_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_next_base_q;
-  logic stream_next_release_q;
 
   assign stream_on_last = stream_active_q && (stream_beat_q == stream_last_q);
   assign takes_aw_o = !stream_next_valid_q && (!stream_active_q || stream_on_last);
@@ -69,9 +63,9 @@ module mpim_host_write_stream
   assign stream_finish = stream_fire && stream_on_last;
   assign buffer_pop_low_o = stream_fire && !stream_hold_q && !stream_beat_q[0];
   assign buffer_pop_high_o = stream_fire && !stream_hold_q && stream_beat_q[0];
-  assign release_o = stream_finish && stream_hold_q && stream_release_q;
+  assign release_o = stream_finish && stream_hold_q;
   assign hold_idx_o = stream_hold_idx_q;
-  assign hold_beat_o = stream_base_q + HoldBeatW'(stream_beat_q[BeatIdxW-1:1]);
+  assign hold_beat_o = HoldBeatW'(stream_beat_q[BeatIdxW-1:1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,15 +87,11 @@ module mpim_host_write_stream
         stream_last_q <= stream_next_last_q;
         stream_hold_q <= stream_next_hold_q;
         stream_hold_idx_q <= stream_next_hold_idx_q;
-        stream_base_q <= stream_next_base_q;
-        stream_release_q <= stream_next_release_q;
       end else begin
         stream_port_q <= aw_port_i;
         stream_last_q <= {aw_beats_m1_i, 1'b1};
         stream_hold_q <= aw_hold_i;
         stream_hold_idx_q <= aw_hold_idx_i;
-        stream_base_q <= aw_hold_base_i;
-        stream_release_q <= aw_hold_last_i;
       end
     end else begin
       if (stream_fire) begin
@@ -112,8 +102,6 @@ module mpim_host_write_stream
         stream_next_last_q <= {aw_beats_m1_i, 1'b1};
         stream_next_hold_q <= aw_hold_i;
         stream_next_hold_idx_q <= aw_hold_idx_i;
-        stream_next_base_q <= aw_hold_base_i;
-        stream_next_release_q <= aw_hold_last_i;
       end
     end
   end

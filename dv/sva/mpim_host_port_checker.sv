@@ -74,7 +74,10 @@ module mpim_host_port_checker
   input logic [         QueueDepth-1:0]                  whaz_wait_src_q,
   input logic [         ReadBursts-1:0]                  whaz_wait_read_q,
   input logic [        WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic                                            piece_valid_q,
+  input logic                                            piece_blocked_q,
   input logic                                            park,
+  input logic                                            park_last,
   input logic                                            park_waiting,
   input logic                                            hold_fire,
   input logic [         QueueDepth-1:0]                  hold_wait_dst,
@@ -132,10 +135,14 @@ module mpim_host_port_checker
       ((hold_wait_dst_q[hold_release_idx] & cmd_dst_live) == '0) &&
       ((hold_wait_write_q[hold_release_idx] & write_active) == '0));
 
+  // a piece of a waiting write issues only on a clear compare of its own sector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      whaz_fire |-> ((whaz_wait_dst_q & cmd_dst_live) == '0) &&
+      whaz_fire && !whaz_blocked_q |-> ((whaz_wait_dst_q & cmd_dst_live) == '0) &&
       ((whaz_wait_src_q & cmd_src_live) == '0) && ((whaz_wait_read_q & read_active) == '0) &&
       ((whaz_wait_write_q & write_active) == '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      whaz_fire && whaz_blocked_q |-> piece_valid_q && !piece_blocked_q);
 
   // a parked write issues only once its own waits have cleared
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -143,11 +150,13 @@ module mpim_host_port_checker
       ((hold_wait_src & cmd_src_live) == '0) && ((hold_wait_read & read_active) == '0) &&
       ((hold_wait_write & write_active) == '0));
 
-  // only a waiting write is parked
+  // only a piece that waits is parked
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      park |-> whaz_valid_q && whaz_blocked_q);
+      park |-> whaz_valid_q && whaz_blocked_q && piece_valid_q && piece_blocked_q);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) park);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) park && !park_last);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_fire && whaz_blocked_q);
 
   // an access that overlaps nothing is never held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -397,7 +406,10 @@ bind mpim_host_port mpim_host_port_checker #(
   .whaz_wait_src_q(u_write.whaz_wait_src_q),
   .whaz_wait_read_q(u_write.whaz_wait_read_q),
   .whaz_wait_write_q(u_write.whaz_wait_write_q),
+  .piece_valid_q(u_write.piece_valid_q),
+  .piece_blocked_q(u_write.piece_blocked_q),
   .park(u_write.park),
+  .park_last(u_write.park_last),
   .park_waiting(u_write.park_waiting),
   .hold_fire(u_write.hold_fire),
   .hold_wait_dst(u_write.u_hold.wait_dst_q[u_write.u_hold.offer_idx]),

@@ -754,6 +754,7 @@ endtask
 `include "mpim_tb_tests_order.svh"
 `include "mpim_tb_tests_random.svh"
 `include "mpim_tb_tests_regs.svh"
+`include "mpim_tb_tests_hold.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
@@ -830,6 +831,7 @@ bit test_found;
 `MPIM_TB_TEST(host_wait_disjoint)
 `MPIM_TB_TEST(host_latency_phases)
 `MPIM_TB_TEST(target_host_share_ports)
+`MPIM_TB_TEST(host_hold_pieces)
 
 task automatic run_test();
   string reason;
