@@ -9,6 +9,7 @@ rtl/mpim_host_hazard.sv
 rtl/mpim_host_rbuf_store.sv
 rtl/mpim_host_rbuf.sv
 rtl/mpim_host_read.sv
+rtl/mpim_host_write_buffer.sv
 rtl/mpim_host_write_hold.sv
 rtl/mpim_host_write_stream.sv
 rtl/mpim_host_write_rsp.sv

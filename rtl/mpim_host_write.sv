@@ -76,8 +76,6 @@ module mpim_host_write
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned WriteMaskW = ReadBursts + WriteBursts;
   localparam int unsigned WriteBufCountW = $clog2(WriteBufferBeats + 1);
-  localparam int unsigned HalfDataW = HostDataW / 2;
-  localparam int unsigned HalfStrbW = HostStrbW / 2;
   localparam int unsigned AheadW = 2;
   localparam int unsigned HoldIdxW = (HoldPieces > 1) ? $clog2(HoldPieces) : 1;
   localparam int unsigned HoldBeatW = $clog2(HoldPieceBeats);
@@ -100,11 +98,6 @@ module mpim_host_write
     logic [DescW-1:0] data;
   } write_accept_t;
 
-  typedef struct packed {
-    logic [HalfDataW-1:0] data;
-    logic [HalfStrbW-1:0] strb;
-  } half_beat_t;
-
   // write accept, the first w beat comes with its aw
   kind_e aw_kind;
   logic aw_legal;
@@ -126,8 +119,6 @@ module mpim_host_write
   write_idx_t wroute_entry_q;
   logic wbuf_push;
   logic wbuf_ready;
-  logic wbuf_low_ready;
-  logic wbuf_high_ready;
   logic wdone_set;
   write_idx_t wdone_entry;
 
@@ -135,8 +126,6 @@ module mpim_host_write
   logic write_free;
   write_idx_t write_alloc_idx;
   logic [WriteBursts-1:0][NumPorts-1:0] write_pending;
-  logic [WriteBursts-1:0] write_sent;
-  logic [WriteBursts-1:0] write_error;
 
   // write issue stage, where a write with a hazard waits
   logic whaz_valid_q;
@@ -164,7 +153,6 @@ module mpim_host_write
   logic whaz_done;
   logic whaz_issued;
   logic whaz_walked;
-  logic [WriteBursts-1:0] write_walked_q;
 
   // pieces of a waiting write, each checked on the compares of the accept head
   logic piece_mode;
@@ -182,10 +170,7 @@ module mpim_host_write
   logic refused_q;
 
   // write data buffer, split in halves to stay below the flop array limit
-  half_beat_t wbuf_low_push;
-  half_beat_t wbuf_high_push;
-  half_beat_t wbuf_low;
-  half_beat_t wbuf_high;
+  logic wbuf_valid;
   logic wbuf_low_pop;
   logic wbuf_high_pop;
   logic [WriteBufCountW-1:0] wbuf_low_count;
@@ -225,14 +210,11 @@ module mpim_host_write
   logic [WriteIdxW-1:0] aw_entry;
   logic [PortW-1:0] aw_port;
   logic [1:0] aw_beats_m1;
-  host_wbeat_t fill_beat;
+  host_wbeat_t wbuf_head;
   /* verilator lint_off UNUSED */
-  // status of the accept and data buffers that the flow control does not need
+  // fill of the accept stage, which its ready already covers
   logic [1:0] wacc_count;
-  logic [WriteBufCountW-1:0] wbuf_high_count;
   /* verilator lint_on UNUSED */
-  logic wbuf_low_valid;
-  logic wbuf_high_valid;
 
   // write accept
   assign aw_legal = burst_legal(
@@ -247,7 +229,6 @@ module mpim_host_write
     end
   end
 
-  assign wbuf_ready = wbuf_low_ready && wbuf_high_ready;
   assign aw_take = rst_ni && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
       wacc_push_ready && write_free && ((aw_kind != KindPass) || wbuf_ready);
   assign host_aw_ready_o = aw_take;
@@ -306,43 +287,19 @@ module mpim_host_write
   );
 
   // write data buffer
-  assign wbuf_low_push = '{
-          data: host_w_i.data[HalfDataW-1:0],
-          strb: host_w_i.strb[HalfStrbW-1:0]
-      };
-  assign wbuf_high_push = '{
-          data: host_w_i.data[HostDataW-1:HalfDataW],
-          strb: host_w_i.strb[HostStrbW-1:HalfStrbW]
-      };
-
-  mpim_fifo #(
-    .data_t(half_beat_t),
-    .Depth (WriteBufferBeats)
-  ) u_wbuf_low (
+  mpim_host_write_buffer #(
+    .Beats(WriteBufferBeats)
+  ) u_wbuf (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .push_valid_i(wbuf_push),
-    .push_data_i(wbuf_low_push),
-    .push_ready_o(wbuf_low_ready),
-    .pop_valid_o(wbuf_low_valid),
-    .pop_data_o(wbuf_low),
-    .pop_ready_i(wbuf_low_pop),
-    .count_o(wbuf_low_count)
-  );
-
-  mpim_fifo #(
-    .data_t(half_beat_t),
-    .Depth (WriteBufferBeats)
-  ) u_wbuf_high (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .push_valid_i(wbuf_push),
-    .push_data_i(wbuf_high_push),
-    .push_ready_o(wbuf_high_ready),
-    .pop_valid_o(wbuf_high_valid),
-    .pop_data_o(wbuf_high),
-    .pop_ready_i(wbuf_high_pop),
-    .count_o(wbuf_high_count)
+    .push_i(wbuf_push),
+    .push_beat_i('{data: host_w_i.data, strb: host_w_i.strb}),
+    .ready_o(wbuf_ready),
+    .head_valid_o(wbuf_valid),
+    .head_o(wbuf_head),
+    .pop_low_i(wbuf_low_pop),
+    .pop_high_i(wbuf_high_pop),
+    .low_count_o(wbuf_low_count)
   );
 
   // a write is checked one cycle after a descriptor ahead of it, once that command's range is
@@ -398,11 +355,7 @@ module mpim_host_write
   assign park = piece_mode && piece_valid_q && piece_blocked_q && !parking_q && park_ready &&
       !stream_wbuf_busy;
   assign park_last = whaz_left_q == BeatsW'(whaz_beats);
-  assign park_fill = parking_q && wbuf_low_valid && wbuf_high_valid;
-  assign fill_beat = '{
-          data: {wbuf_high.data, wbuf_low.data},
-          strb: {wbuf_high.strb, wbuf_low.strb}
-      };
+  assign park_fill = parking_q && wbuf_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,7 +387,7 @@ module mpim_host_write
     .park_wait_read_i(piece_wait_read_q),
     .park_wait_write_i(piece_wait_write_q),
     .fill_i(park_fill),
-    .fill_beat_i(fill_beat),
+    .fill_beat_i(wbuf_head),
     .fill_done_o(park_done),
     .cmd_dst_live_i(cmd_dst_live_i),
     .cmd_src_live_i(cmd_src_live_i),
@@ -589,7 +542,7 @@ module mpim_host_write
     .aw_beats_m1_i(aw_beats_m1),
     .aw_hold_i(aw_pick_hold),
     .aw_hold_idx_i(hold_idx),
-    .buffer_beat_i(fill_beat),
+    .buffer_beat_i(wbuf_head),
     .buffer_pop_low_o(stream_low_pop),
     .buffer_pop_high_o(stream_high_pop),
     .hold_idx_o(stream_hold_idx),
@@ -601,31 +554,7 @@ module mpim_host_write
     .vp_host_w_ready_i(vp_host_w_ready_i)
   );
 
-  // a write is sent once it has left the issue stage and no hold entry owes a piece of it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_walked_q <= '0;
-    end else begin
-      for (int entry = 0; entry < WriteBursts; entry++) begin
-        if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
-          write_walked_q[entry] <= 1'b0;
-        end else if (whaz_walked && (whaz_entry_q == WriteIdxW'(entry))) begin
-          write_walked_q[entry] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign write_sent = write_walked_q & ~hold_owed;
-
   // write bursts in acceptance order per id, with the responses of their pieces
-  always_comb begin
-    for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_error[entry] = ((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
-          (whaz_entry_q == WriteIdxW'(entry));
-    end
-  end
-
   mpim_host_write_rsp #(
     .NumPorts(NumPorts),
     .WriteBursts(WriteBursts)
@@ -641,8 +570,10 @@ module mpim_host_write
     .aw_fire_i(aw_fire),
     .aw_idx_i(aw_entry),
     .aw_port_i(aw_port),
-    .sent_i(write_sent),
-    .error_i(write_error),
+    .walked_i(whaz_walked),
+    .error_i((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused),
+    .issue_idx_i(whaz_entry_q),
+    .owed_i(hold_owed),
     .pending_o(write_pending),
     .acked_o(acked_o),
     .vp_host_b_valid_i(vp_host_b_valid_i),

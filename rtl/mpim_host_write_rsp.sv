@@ -17,12 +17,14 @@ module mpim_host_write_rsp
   input  logic                 wdone_i,
   input  logic [WriteIdxW-1:0] wdone_idx_i,
 
-  // pieces sent, and bursts with every piece sent or refused
+  // pieces sent, and the burst that leaves the issue stage or is refused there
   input  logic                                 aw_fire_i,
   input  logic [  WriteIdxW-1:0]               aw_idx_i,
   input  logic [      PortW-1:0]               aw_port_i,
-  input  logic [WriteBursts-1:0]               sent_i,
-  input  logic [WriteBursts-1:0]               error_i,
+  input  logic                                 walked_i,
+  input  logic                                 error_i,
+  input  logic [  WriteIdxW-1:0]               issue_idx_i,
+  input  logic [WriteBursts-1:0]               owed_i,
   output logic [WriteBursts-1:0][NumPorts-1:0] pending_o,
   output logic [WriteBursts-1:0]               acked_o,
 
@@ -38,6 +40,8 @@ module mpim_host_write_rsp
 
   logic [WriteBursts-1:0] write_head;
   logic [WriteBursts-1:0][HostIdW-1:0] write_id;
+  logic [WriteBursts-1:0] write_walked_q;
+  logic [WriteBursts-1:0] write_sent;
   logic [WriteBursts-1:0] write_wdone_q;
   logic [WriteBursts-1:0] write_err_q;
   logic [WriteBursts-1:0][NumPorts-1:0] write_pending_q;
@@ -70,6 +74,9 @@ module mpim_host_write_rsp
     .id_o(write_id)
   );
 
+  // a write is sent once it has left the issue stage and no hold entry owes a piece of it
+  assign write_sent = write_walked_q & ~owed_i;
+
   // piece responses
   always_comb begin
     for (int entry = 0; entry < WriteBursts; entry++) begin
@@ -80,23 +87,28 @@ module mpim_host_write_rsp
         write_rsp_err[entry] = write_rsp_err[entry] ||
             (write_rsp[entry][port] && vp_host_b_i[port].err);
       end
-      write_complete[entry] = write_head[entry] && sent_i[entry] && write_wdone_q[entry] &&
+      write_complete[entry] = write_head[entry] && write_sent[entry] && write_wdone_q[entry] &&
           (write_pending_q[entry] == '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_walked_q <= '0;
       write_wdone_q <= '0;
       write_err_q <= '0;
       write_pending_q <= '0;
     end else begin
       for (int entry = 0; entry < WriteBursts; entry++) begin
         if (alloc_i && (alloc_idx_o == WriteIdxW'(entry))) begin
+          write_walked_q[entry] <= 1'b0;
           write_err_q[entry] <= 1'b0;
           write_pending_q[entry] <= '0;
         end else begin
-          if (error_i[entry] || write_rsp_err[entry]) begin
+          if (walked_i && (issue_idx_i == WriteIdxW'(entry))) begin
+            write_walked_q[entry] <= 1'b1;
+          end
+          if ((error_i && (issue_idx_i == WriteIdxW'(entry))) || write_rsp_err[entry]) begin
             write_err_q[entry] <= 1'b1;
           end
           for (int port = 0; port < NumPorts; port++) begin
@@ -151,7 +163,7 @@ module mpim_host_write_rsp
   // write responses back from every piece
   always_comb begin
     for (int entry = 0; entry < WriteBursts; entry++) begin
-      acked_o[entry] = sent_i[entry] && write_wdone_q[entry] && (write_pending_q[entry] == '0);
+      acked_o[entry] = write_sent[entry] && write_wdone_q[entry] && (write_pending_q[entry] == '0);
     end
   end
 
