@@ -6,7 +6,9 @@ module mpim_host_port_checker
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4
+  parameter int unsigned HoldEntries = 4,
+  parameter int unsigned HoldPieces = 4,
+  localparam int unsigned WriteIdxW = $clog2(WriteBursts)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -80,6 +82,10 @@ module mpim_host_port_checker
   input logic                                            park_last,
   input logic                                            park_waiting,
   input logic                                            hold_fire,
+  input logic [         HoldPieces-1:0]                  piece_hold_valid_q,
+  input logic [         HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
+  input logic                                            write_b_load,
+  input logic [          WriteIdxW-1:0]                  write_b_idx,
   input logic [         QueueDepth-1:0]                  hold_wait_dst,
   input logic [         QueueDepth-1:0]                  hold_wait_src,
   input logic [         ReadBursts-1:0]                  hold_wait_read,
@@ -149,6 +155,12 @@ module mpim_host_port_checker
       hold_fire |-> ((hold_wait_dst & cmd_dst_live) == '0) &&
       ((hold_wait_src & cmd_src_live) == '0) && ((hold_wait_read & read_active) == '0) &&
       ((hold_wait_write & write_active) == '0));
+
+  // a write's b is merged only after every held piece of it has left its hold entry
+  for (genvar hold = 0; hold < HoldPieces; hold++) begin : g_piece_hold
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_b_load |-> !(piece_hold_valid_q[hold] && (piece_hold_entry_q[hold] == write_b_idx)));
+  end
 
   // only a piece that waits is parked
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -412,6 +424,10 @@ bind mpim_host_port mpim_host_port_checker #(
   .park_last(u_write.park_last),
   .park_waiting(u_write.park_waiting),
   .hold_fire(u_write.hold_fire),
+  .piece_hold_valid_q(u_write.u_hold.valid_q),
+  .piece_hold_entry_q(u_write.u_hold.entry_q),
+  .write_b_load(u_write.u_rsp.b_load),
+  .write_b_idx(u_write.u_rsp.b_idx),
   .hold_wait_dst(u_write.u_hold.wait_dst_q[u_write.u_hold.offer_idx]),
   .hold_wait_src(u_write.u_hold.wait_src_q[u_write.u_hold.offer_idx]),
   .hold_wait_read(u_write.u_hold.wait_read_q[u_write.u_hold.offer_idx]),
