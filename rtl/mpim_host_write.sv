@@ -8,8 +8,8 @@ module mpim_host_write
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned WriteBufferBeats = 8,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldWrites = 2,
-  parameter int unsigned HoldWriteBeats = 4,
+  parameter int unsigned HoldPieces = 4,
+  parameter int unsigned HoldPieceBeats = 4,
   localparam int unsigned WriteIdxW = $clog2(WriteBursts)
 ) (
   input logic clk_i,
@@ -76,11 +76,9 @@ module mpim_host_write
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned WriteMaskW = ReadBursts + WriteBursts;
   localparam int unsigned WriteBufCountW = $clog2(WriteBufferBeats + 1);
-  localparam int unsigned HalfDataW = HostDataW / 2;
-  localparam int unsigned HalfStrbW = HostStrbW / 2;
   localparam int unsigned AheadW = 2;
-  localparam int unsigned HoldIdxW = (HoldWrites > 1) ? $clog2(HoldWrites) : 1;
-  localparam int unsigned HoldBeatW = $clog2(HoldWriteBeats);
+  localparam int unsigned HoldIdxW = (HoldPieces > 1) ? $clog2(HoldPieces) : 1;
+  localparam int unsigned HoldBeatW = $clog2(HoldPieceBeats);
 
   typedef logic [WriteIdxW-1:0] write_idx_t;
   typedef logic [AheadW-1:0] ahead_t;
@@ -99,11 +97,6 @@ module mpim_host_write
     logic [3:0] last;
     logic [DescW-1:0] data;
   } write_accept_t;
-
-  typedef struct packed {
-    logic [HalfDataW-1:0] data;
-    logic [HalfStrbW-1:0] strb;
-  } half_beat_t;
 
   // write accept, the first w beat comes with its aw
   kind_e aw_kind;
@@ -126,32 +119,13 @@ module mpim_host_write
   write_idx_t wroute_entry_q;
   logic wbuf_push;
   logic wbuf_ready;
-  logic wbuf_low_ready;
-  logic wbuf_high_ready;
   logic wdone_set;
   write_idx_t wdone_entry;
 
   // write order and response merge
   logic write_free;
   write_idx_t write_alloc_idx;
-  logic [WriteBursts-1:0] write_head;
-  logic [WriteBursts-1:0][HostIdW-1:0] write_id;
-  logic [WriteBursts-1:0] write_issued_q;
-  logic [WriteBursts-1:0] write_wdone_q;
-  logic [WriteBursts-1:0] write_err_q;
-  logic [WriteBursts-1:0][NumPorts-1:0] write_pending_q;
-  logic [WriteBursts-1:0][NumPorts-1:0] write_rsp;
-  logic [WriteBursts-1:0] write_rsp_err;
-  logic [WriteBursts-1:0] write_complete;
-  /* verilator lint_off UNUSED */
-  // the arbiter index is used, its one-hot grant is not
-  logic [WriteBursts-1:0] b_grant;
-  /* verilator lint_on UNUSED */
-  write_idx_t b_idx;
-  logic b_any;
-  logic b_load;
-  logic b_valid_q;
-  host_b_t b_q;
+  logic [WriteBursts-1:0][NumPorts-1:0] write_pending;
 
   // write issue stage, where a write with a hazard waits
   logic whaz_valid_q;
@@ -178,44 +152,45 @@ module mpim_host_write
   logic whaz_fire;
   logic whaz_done;
   logic whaz_issued;
+  logic whaz_walked;
+
+  // pieces of a waiting write, each checked on the compares of the accept head
+  logic piece_mode;
+  logic piece_valid_q;
+  logic piece_blocked_q;
+  logic [QueueDepth-1:0] piece_wait_dst;
+  logic [QueueDepth-1:0] piece_wait_src;
+  logic [ReadBursts-1:0] piece_wait_read;
+  logic [WriteBursts-1:0] piece_wait_write;
+  logic [QueueDepth-1:0] piece_wait_dst_q;
+  logic [QueueDepth-1:0] piece_wait_src_q;
+  logic [ReadBursts-1:0] piece_wait_read_q;
+  logic [WriteBursts-1:0] piece_wait_write_q;
   logic desc_refused;
   logic refused_q;
 
   // write data buffer, split in halves to stay below the flop array limit
-  half_beat_t wbuf_low_push;
-  half_beat_t wbuf_high_push;
-  half_beat_t wbuf_low;
-  half_beat_t wbuf_high;
+  logic wbuf_valid;
   logic wbuf_low_pop;
   logic wbuf_high_pop;
   logic [WriteBufCountW-1:0] wbuf_low_count;
 
   // w streamer, one piece at a time with the next aw queued behind it
-  logic stream_active_q;
-  logic [PortW-1:0] stream_port_q;
-  beat_idx_t stream_beat_q;
-  beat_idx_t stream_last_q;
-  logic stream_next_valid_q;
-  logic [PortW-1:0] stream_next_port_q;
-  beat_idx_t stream_next_last_q;
-  logic stream_on_last;
-  logic stream_fire;
-  logic stream_finish;
   logic stream_takes_aw;
-  logic stream_hold_q;
-  logic [HoldIdxW-1:0] stream_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_base_q;
-  logic stream_release_q;
-  logic stream_next_hold_q;
-  logic [HoldIdxW-1:0] stream_next_hold_idx_q;
-  logic [HoldBeatW-1:0] stream_next_base_q;
-  logic stream_next_release_q;
   logic stream_wbuf_busy;
+  logic stream_low_pop;
+  logic stream_high_pop;
+  logic [HoldIdxW-1:0] stream_hold_idx;
+  logic [HoldBeatW-1:0] stream_hold_beat_idx;
   host_wbeat_t stream_hold_beat;
+  logic stream_release;
 
-  // waiting writes parked with their data, so later accesses pass them
+  // waiting pieces parked with their data, so later accesses pass them
   logic park;
+  logic park_last;
+  logic park_last_q;
   logic parking_q;
+  logic [WriteBursts-1:0] hold_owed;
   logic park_ready;
   logic park_fill;
   logic park_done;
@@ -226,8 +201,6 @@ module mpim_host_write
   logic [1:0] hold_beats_m1;
   logic [PortW-1:0] hold_port;
   logic [HoldIdxW-1:0] hold_idx;
-  logic [HoldBeatW-1:0] hold_base;
-  logic hold_last;
   logic hold_show;
   logic hold_fire;
   logic aw_shown_q;
@@ -237,15 +210,11 @@ module mpim_host_write
   logic [WriteIdxW-1:0] aw_entry;
   logic [PortW-1:0] aw_port;
   logic [1:0] aw_beats_m1;
-  host_wbeat_t fill_beat;
+  host_wbeat_t wbuf_head;
   /* verilator lint_off UNUSED */
-  // status of the accept and data buffers that the flow control does not need
+  // fill of the accept stage, which its ready already covers
   logic [1:0] wacc_count;
-  logic [WriteBufCountW-1:0] wbuf_high_count;
   /* verilator lint_on UNUSED */
-  logic wbuf_low_valid;
-  logic wbuf_high_valid;
-  logic [WriteBursts-1:0] write_acked;
 
   // write accept
   assign aw_legal = burst_legal(
@@ -260,7 +229,6 @@ module mpim_host_write
     end
   end
 
-  assign wbuf_ready = wbuf_low_ready && wbuf_high_ready;
   assign aw_take = rst_ni && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
       wacc_push_ready && write_free && ((aw_kind != KindPass) || wbuf_ready);
   assign host_aw_ready_o = aw_take;
@@ -319,81 +287,83 @@ module mpim_host_write
   );
 
   // write data buffer
-  assign wbuf_low_push = '{
-          data: host_w_i.data[HalfDataW-1:0],
-          strb: host_w_i.strb[HalfStrbW-1:0]
-      };
-  assign wbuf_high_push = '{
-          data: host_w_i.data[HostDataW-1:HalfDataW],
-          strb: host_w_i.strb[HostStrbW-1:HalfStrbW]
-      };
-
-  mpim_fifo #(
-    .data_t(half_beat_t),
-    .Depth (WriteBufferBeats)
-  ) u_wbuf_low (
+  mpim_host_write_buffer #(
+    .Beats(WriteBufferBeats)
+  ) u_wbuf (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .push_valid_i(wbuf_push),
-    .push_data_i(wbuf_low_push),
-    .push_ready_o(wbuf_low_ready),
-    .pop_valid_o(wbuf_low_valid),
-    .pop_data_o(wbuf_low),
-    .pop_ready_i(wbuf_low_pop),
-    .count_o(wbuf_low_count)
+    .push_i(wbuf_push),
+    .push_beat_i('{data: host_w_i.data, strb: host_w_i.strb}),
+    .ready_o(wbuf_ready),
+    .head_valid_o(wbuf_valid),
+    .head_o(wbuf_head),
+    .pop_low_i(wbuf_low_pop),
+    .pop_high_i(wbuf_high_pop),
+    .low_count_o(wbuf_low_count)
   );
 
-  mpim_fifo #(
-    .data_t(half_beat_t),
-    .Depth (WriteBufferBeats)
-  ) u_wbuf_high (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .push_valid_i(wbuf_push),
-    .push_data_i(wbuf_high_push),
-    .push_ready_o(wbuf_high_ready),
-    .pop_valid_o(wbuf_high_valid),
-    .pop_data_o(wbuf_high),
-    .pop_ready_i(wbuf_high_pop),
-    .count_o(wbuf_high_count)
-  );
-
-  // a write is checked one cycle after a descriptor ahead of it, once that command's range is known
-  assign wacc_pop = wacc_valid && (!whaz_valid_q || whaz_done) && !desc_resolve;
+  // a write is checked one cycle after a descriptor ahead of it, once that command's range is
+  // known, and one cycle after a waiting write, whose pieces hold the compares until it is done
+  assign wacc_pop = wacc_valid && (!whaz_valid_q || (whaz_done && !piece_mode)) && !desc_resolve;
 
   // hazard check, forwards in arrival order
   assign whaz_beats = piece_beats(whaz_addr_q[1:0], whaz_left_q);
   assign whaz_port = whaz_addr_q[2+:PortW];
-  assign stream_on_last = stream_active_q && (stream_beat_q == stream_last_q);
-  assign stream_takes_aw = !stream_next_valid_q && (!stream_active_q || stream_on_last);
 
   // aw waits until the piece's data is buffered so that its w beats leave without a gap
-  assign whaz_offer = whaz_valid_q && !whaz_blocked_q && (whaz_kind_q == KindPass) &&
+  assign whaz_offer = whaz_valid_q && (!whaz_blocked_q || (piece_valid_q && !piece_blocked_q)) &&
+      (whaz_kind_q == KindPass) &&
       !parking_q && !aw_pick_hold && stream_takes_aw &&
       (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
-      !write_pending_q[whaz_entry_q][whaz_port];
+      !write_pending[whaz_entry_q][whaz_port];
   assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
   assign whaz_issued = whaz_valid_q &&
       ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
-  assign whaz_done = whaz_issued || park_done;
+  assign whaz_done = whaz_issued || (park_done && park_last_q);
+  assign whaz_walked = whaz_issued || (park && park_last);
 
-  // a waiting write short enough for a hold entry moves there once the data
-  // ahead of it has left the buffer, so that its own data is at the head
-  assign stream_wbuf_busy = (stream_active_q && !stream_hold_q) ||
-      (stream_next_valid_q && !stream_next_hold_q);
-  assign park = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass) && !parking_q &&
-      park_ready && !stream_wbuf_busy && (whaz_left_q <= BeatsW'(HoldWriteBeats));
-  assign park_fill = parking_q && wbuf_low_valid && wbuf_high_valid;
-  assign fill_beat = '{
-          data: {wbuf_high.data, wbuf_low.data},
-          strb: {wbuf_high.strb, wbuf_low.strb}
-      };
+  // a waiting write is walked piece by piece. Its sector is compared where the accept head
+  // would be, against only what the whole write waits for, and the result is used a cycle
+  // later, so a piece is never taken on the compare of the piece before it.
+  assign piece_mode = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass);
+  assign piece_wait_dst = wait_dst_i & whaz_wait_dst_d;
+  assign piece_wait_src = wait_src_i & whaz_wait_src_d;
+  assign piece_wait_read = wait_read_i & whaz_wait_read_d;
+  assign piece_wait_write = wait_write_i & whaz_wait_write_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parking_q <= 1'b0;
+      piece_valid_q <= 1'b0;
+      piece_blocked_q <= 1'b0;
+      piece_wait_dst_q <= '0;
+      piece_wait_src_q <= '0;
+      piece_wait_read_q <= '0;
+      piece_wait_write_q <= '0;
+    end else begin
+      piece_valid_q <= piece_mode && !whaz_fire && !park;
+      piece_blocked_q <= (piece_wait_dst != '0) || (piece_wait_src != '0) ||
+          (piece_wait_read != '0) || (piece_wait_write != '0);
+      piece_wait_dst_q <= piece_wait_dst;
+      piece_wait_src_q <= piece_wait_src;
+      piece_wait_read_q <= piece_wait_read;
+      piece_wait_write_q <= piece_wait_write;
+    end
+  end
+
+  // a piece that must wait moves to a hold entry once the data ahead of it has left the
+  // buffer, so that its own data is at the head
+  assign park = piece_mode && piece_valid_q && piece_blocked_q && !parking_q && park_ready &&
+      !stream_wbuf_busy;
+  assign park_last = whaz_left_q == BeatsW'(whaz_beats);
+  assign park_fill = parking_q && wbuf_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parking_q   <= 1'b0;
+      park_last_q <= 1'b0;
     end else if (park || park_done) begin
-      parking_q <= park;
+      parking_q   <= park;
+      park_last_q <= park && park_last;
     end
   end
 
@@ -402,8 +372,8 @@ module mpim_host_write
     .ReadBursts(ReadBursts),
     .WriteBursts(WriteBursts),
     .QueueDepth(QueueDepth),
-    .Entries(HoldWrites),
-    .Beats(HoldWriteBeats)
+    .Entries(HoldPieces),
+    .Beats(HoldPieceBeats)
   ) u_hold (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -411,13 +381,13 @@ module mpim_host_write
     .park_i(park),
     .park_entry_i(whaz_entry_q),
     .park_addr_i(whaz_addr_q),
-    .park_left_i(whaz_left_q),
-    .park_wait_dst_i(whaz_wait_dst_q),
-    .park_wait_src_i(whaz_wait_src_q),
-    .park_wait_read_i(whaz_wait_read_q),
-    .park_wait_write_i(whaz_wait_write_q),
+    .park_beats_i(BeatsW'(whaz_beats)),
+    .park_wait_dst_i(piece_wait_dst_q),
+    .park_wait_src_i(piece_wait_src_q),
+    .park_wait_read_i(piece_wait_read_q),
+    .park_wait_write_i(piece_wait_write_q),
     .fill_i(park_fill),
-    .fill_beat_i(fill_beat),
+    .fill_beat_i(wbuf_head),
     .fill_done_o(park_done),
     .cmd_dst_live_i(cmd_dst_live_i),
     .cmd_src_live_i(cmd_src_live_i),
@@ -429,22 +399,21 @@ module mpim_host_write
     .offer_beats_m1_o(hold_beats_m1),
     .offer_port_o(hold_port),
     .offer_hold_o(hold_idx),
-    .offer_base_o(hold_base),
-    .offer_last_o(hold_last),
     .keep_i(aw_shown_q && aw_shown_hold_q),
     .fire_i(hold_fire),
-    .read_hold_i(stream_hold_idx_q),
-    .read_beat_i(stream_base_q + HoldBeatW'(stream_beat_q[BeatIdxW-1:1])),
+    .read_hold_i(stream_hold_idx),
+    .read_beat_i(stream_hold_beat_idx),
     .read_beat_o(stream_hold_beat),
-    .release_i(stream_finish && stream_hold_q && stream_release_q),
-    .release_hold_i(stream_hold_idx_q),
+    .release_i(stream_release),
+    .release_hold_i(stream_hold_idx),
+    .owed_o(hold_owed),
     .waiting_o(park_waiting)
   );
 
   // aw from a hold entry first, and a piece on show stays until taken
   assign aw_pick_hold = aw_shown_q ? aw_shown_hold_q : hold_offer;
   assign hold_show = aw_pick_hold && hold_offer && stream_takes_aw &&
-      !write_pending_q[hold_entry][hold_port];
+      !write_pending[hold_entry][hold_port];
   assign hold_fire = hold_show && vp_host_aw_ready_i[hold_port];
   assign aw_fire = whaz_fire || hold_fire;
   assign aw_entry = aw_pick_hold ? hold_entry : whaz_entry_q;
@@ -522,7 +491,7 @@ module mpim_host_write
       whaz_addr_q  <= wacc.ax.addr[AddrW-1:6];
       whaz_left_q  <= BeatsW'(wacc.ax.len[5:0]) + 1'b1;
       whaz_desc_q  <= wacc.data;
-    end else if (whaz_fire) begin
+    end else if (whaz_fire || park) begin
       whaz_addr_q <= next_sector(whaz_addr_q[BeatAddrW-1:2]);
       whaz_left_q <= whaz_left_q - BeatsW'(whaz_beats);
     end
@@ -556,200 +525,75 @@ module mpim_host_write
 
 
   // w streamer
-  assign stream_fire = stream_active_q && vp_host_w_ready_i[stream_port_q];
-  assign stream_finish = stream_fire && stream_on_last;
-  assign wbuf_low_pop = (stream_fire && !stream_hold_q && !stream_beat_q[0]) || park_fill;
-  assign wbuf_high_pop = (stream_fire && !stream_hold_q && stream_beat_q[0]) || park_fill;
+  assign wbuf_low_pop = stream_low_pop || park_fill;
+  assign wbuf_high_pop = stream_high_pop || park_fill;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stream_active_q <= 1'b0;
-      stream_next_valid_q <= 1'b0;
-    end else if (!stream_active_q || stream_finish) begin
-      stream_active_q <= stream_next_valid_q || aw_fire;
-      stream_next_valid_q <= 1'b0;
-    end else if (aw_fire) begin
-      stream_next_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!stream_active_q || stream_finish) begin
-      stream_beat_q <= '0;
-      if (stream_next_valid_q) begin
-        stream_port_q <= stream_next_port_q;
-        stream_last_q <= stream_next_last_q;
-        stream_hold_q <= stream_next_hold_q;
-        stream_hold_idx_q <= stream_next_hold_idx_q;
-        stream_base_q <= stream_next_base_q;
-        stream_release_q <= stream_next_release_q;
-      end else begin
-        stream_port_q <= aw_port;
-        stream_last_q <= {aw_beats_m1, 1'b1};
-        stream_hold_q <= aw_pick_hold;
-        stream_hold_idx_q <= hold_idx;
-        stream_base_q <= hold_base;
-        stream_release_q <= hold_last;
-      end
-    end else begin
-      if (stream_fire) begin
-        stream_beat_q <= stream_beat_q + 1'b1;
-      end
-      if (aw_fire) begin
-        stream_next_port_q <= aw_port;
-        stream_next_last_q <= {aw_beats_m1, 1'b1};
-        stream_next_hold_q <= aw_pick_hold;
-        stream_next_hold_idx_q <= hold_idx;
-        stream_next_base_q <= hold_base;
-        stream_next_release_q <= hold_last;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      host_vp_w_valid_o[port] = stream_active_q && (stream_port_q == PortW'(port));
-      if (stream_hold_q) begin
-        host_vp_w_o[port] = '{
-            data: stream_beat_q[0] ? stream_hold_beat.data[HostDataW-1:HalfDataW] :
-                                     stream_hold_beat.data[HalfDataW-1:0],
-            strb: stream_beat_q[0] ? stream_hold_beat.strb[HostStrbW-1:HalfStrbW] :
-                                     stream_hold_beat.strb[HalfStrbW-1:0],
-            last: stream_on_last
-        };
-      end else begin
-        host_vp_w_o[port] = '{
-            data: stream_beat_q[0] ? wbuf_high.data : wbuf_low.data,
-            strb: stream_beat_q[0] ? wbuf_high.strb : wbuf_low.strb,
-            last: stream_on_last
-        };
-      end
-    end
-  end
-
-  // write bursts in acceptance order per id
-  mpim_host_order #(
-    .Entries(WriteBursts)
-  ) u_write_order (
+  mpim_host_write_stream #(
+    .NumPorts(NumPorts),
+    .HoldPieces(HoldPieces),
+    .HoldPieceBeats(HoldPieceBeats)
+  ) u_stream (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .free_valid_o(write_free),
-    .free_idx_o(write_alloc_idx),
+    .takes_aw_o(stream_takes_aw),
+    .buffer_busy_o(stream_wbuf_busy),
+    .aw_fire_i(aw_fire),
+    .aw_port_i(aw_port),
+    .aw_beats_m1_i(aw_beats_m1),
+    .aw_hold_i(aw_pick_hold),
+    .aw_hold_idx_i(hold_idx),
+    .buffer_beat_i(wbuf_head),
+    .buffer_pop_low_o(stream_low_pop),
+    .buffer_pop_high_o(stream_high_pop),
+    .hold_idx_o(stream_hold_idx),
+    .hold_beat_o(stream_hold_beat_idx),
+    .hold_beat_i(stream_hold_beat),
+    .release_o(stream_release),
+    .host_vp_w_valid_o(host_vp_w_valid_o),
+    .host_vp_w_o(host_vp_w_o),
+    .vp_host_w_ready_i(vp_host_w_ready_i)
+  );
+
+  // write bursts in acceptance order per id, with the responses of their pieces
+  mpim_host_write_rsp #(
+    .NumPorts(NumPorts),
+    .WriteBursts(WriteBursts)
+  ) u_rsp (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .free_o(write_free),
+    .alloc_idx_o(write_alloc_idx),
     .alloc_i(aw_take),
     .alloc_id_i(host_aw_i.id),
-    .release_i(b_load),
-    .release_idx_i(b_idx),
-    .head_o(write_head),
-    .id_o(write_id)
+    .wdone_i(wdone_set),
+    .wdone_idx_i(wdone_entry),
+    .aw_fire_i(aw_fire),
+    .aw_idx_i(aw_entry),
+    .aw_port_i(aw_port),
+    .walked_i(whaz_walked),
+    .error_i((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused),
+    .issue_idx_i(whaz_entry_q),
+    .owed_i(hold_owed),
+    .pending_o(write_pending),
+    .acked_o(acked_o),
+    .vp_host_b_valid_i(vp_host_b_valid_i),
+    .vp_host_b_i(vp_host_b_i),
+    .host_b_o(host_b_o),
+    .host_b_valid_o(host_b_valid_o),
+    .host_b_ready_i(host_b_ready_i)
   );
-
-  // piece responses
-  always_comb begin
-    for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_rsp_err[entry] = 1'b0;
-      for (int port = 0; port < NumPorts; port++) begin
-        write_rsp[entry][port] = vp_host_b_valid_i[port] &&
-            (vp_host_b_i[port].piece == HostPieceW'(entry));
-        write_rsp_err[entry] = write_rsp_err[entry] ||
-            (write_rsp[entry][port] && vp_host_b_i[port].err);
-      end
-      write_complete[entry] = write_head[entry] && write_issued_q[entry] && write_wdone_q[entry] &&
-          (write_pending_q[entry] == '0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_issued_q <= '0;
-      write_wdone_q <= '0;
-      write_err_q <= '0;
-      write_pending_q <= '0;
-    end else begin
-      for (int entry = 0; entry < WriteBursts; entry++) begin
-        if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
-          write_issued_q[entry] <= 1'b0;
-          write_err_q[entry] <= 1'b0;
-          write_pending_q[entry] <= '0;
-        end else begin
-          if ((whaz_issued && (whaz_entry_q == WriteIdxW'(entry))) ||
-              (hold_fire && hold_last && (hold_entry == WriteIdxW'(entry)))) begin
-            write_issued_q[entry] <= 1'b1;
-          end
-          if (((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused) &&
-              (whaz_entry_q == WriteIdxW'(entry))) begin
-            write_err_q[entry] <= 1'b1;
-          end
-          if (write_rsp_err[entry]) begin
-            write_err_q[entry] <= 1'b1;
-          end
-          for (int port = 0; port < NumPorts; port++) begin
-            if (aw_fire && (aw_entry == WriteIdxW'(entry)) && (aw_port == PortW'(port))) begin
-              write_pending_q[entry][port] <= 1'b1;
-            end else if (write_rsp[entry][port]) begin
-              write_pending_q[entry][port] <= 1'b0;
-            end
-          end
-        end
-        if (wdone_set && (wdone_entry == WriteIdxW'(entry))) begin
-          write_wdone_q[entry] <= 1'b1;
-        end else if (aw_take && (write_alloc_idx == WriteIdxW'(entry))) begin
-          write_wdone_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // merged host b
-  mpim_rr_arb #(
-    .NumReq(WriteBursts)
-  ) u_b_arb (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .req_i(write_complete),
-    .advance_i(b_load),
-    .grant_o(b_grant),
-    .grant_idx_o(b_idx),
-    .grant_valid_o(b_any)
-  );
-
-  assign b_load = b_any && (!b_valid_q || host_b_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-    end else if (!b_valid_q || host_b_ready_i) begin
-      b_valid_q <= b_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_load) begin
-      b_q <= '{id: write_id[b_idx], resp: write_err_q[b_idx] ? AxiRespSlvErr : AxiRespOkay};
-    end
-  end
-
-  assign host_b_o = b_q;
-  assign host_b_valid_o = b_valid_q;
-
-  // write responses back from every piece
-  always_comb begin
-    for (int entry = 0; entry < WriteBursts; entry++) begin
-      write_acked[entry] = write_issued_q[entry] && write_wdone_q[entry] &&
-          (write_pending_q[entry] == '0);
-    end
-  end
 
   // ranges and checks
   assign accept_o = aw_take && (aw_kind == KindPass);
   assign accept_idx_o = write_alloc_idx;
   assign accept_first_o = wacc_push_data.first;
   assign accept_last_o = wacc_push_data.last;
-  assign acked_o = write_acked;
-  assign check_page_o = page_t'(wacc.ax.addr[AddrW-1:12]);
-  assign check_first_o = wacc.first;
-  assign check_last_o = wacc.last;
-  assign check_reads_o = wacc_mask[WriteMaskW-1:WriteBursts];
-  assign check_writes_o = wacc_mask[WriteBursts-1:0];
+  assign check_page_o = piece_mode ? page_t'(whaz_addr_q[BeatAddrW-1:6]) :
+      page_t'(wacc.ax.addr[AddrW-1:12]);
+  assign check_first_o = piece_mode ? whaz_addr_q[5:2] : wacc.first;
+  assign check_last_o = piece_mode ? whaz_addr_q[5:2] : wacc.last;
+  assign check_reads_o = piece_mode ? whaz_wait_read_q : wacc_mask[WriteMaskW-1:WriteBursts];
+  assign check_writes_o = piece_mode ? whaz_wait_write_q : wacc_mask[WriteBursts-1:0];
 
   // descriptor ordering
   assign desc_accept_o = aw_take && (aw_kind == KindDesc);

@@ -6,7 +6,9 @@ module mpim_host_port_checker
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4
+  parameter int unsigned HoldEntries = 4,
+  parameter int unsigned HoldPieces = 4,
+  localparam int unsigned WriteIdxW = $clog2(WriteBursts)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -74,9 +76,16 @@ module mpim_host_port_checker
   input logic [         QueueDepth-1:0]                  whaz_wait_src_q,
   input logic [         ReadBursts-1:0]                  whaz_wait_read_q,
   input logic [        WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic                                            piece_valid_q,
+  input logic                                            piece_blocked_q,
   input logic                                            park,
+  input logic                                            park_last,
   input logic                                            park_waiting,
   input logic                                            hold_fire,
+  input logic [         HoldPieces-1:0]                  piece_hold_valid_q,
+  input logic [         HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
+  input logic                                            write_b_load,
+  input logic [          WriteIdxW-1:0]                  write_b_idx,
   input logic [         QueueDepth-1:0]                  hold_wait_dst,
   input logic [         QueueDepth-1:0]                  hold_wait_src,
   input logic [         ReadBursts-1:0]                  hold_wait_read,
@@ -132,10 +141,14 @@ module mpim_host_port_checker
       ((hold_wait_dst_q[hold_release_idx] & cmd_dst_live) == '0) &&
       ((hold_wait_write_q[hold_release_idx] & write_active) == '0));
 
+  // a piece of a waiting write issues only on a clear compare of its own sector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      whaz_fire |-> ((whaz_wait_dst_q & cmd_dst_live) == '0) &&
+      whaz_fire && !whaz_blocked_q |-> ((whaz_wait_dst_q & cmd_dst_live) == '0) &&
       ((whaz_wait_src_q & cmd_src_live) == '0) && ((whaz_wait_read_q & read_active) == '0) &&
       ((whaz_wait_write_q & write_active) == '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      whaz_fire && whaz_blocked_q |-> piece_valid_q && !piece_blocked_q);
 
   // a parked write issues only once its own waits have cleared
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -143,11 +156,19 @@ module mpim_host_port_checker
       ((hold_wait_src & cmd_src_live) == '0) && ((hold_wait_read & read_active) == '0) &&
       ((hold_wait_write & write_active) == '0));
 
-  // only a waiting write is parked
+  // a write's b is merged only after every held piece of it has left its hold entry
+  for (genvar hold = 0; hold < HoldPieces; hold++) begin : g_piece_hold
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_b_load |-> !(piece_hold_valid_q[hold] && (piece_hold_entry_q[hold] == write_b_idx)));
+  end
+
+  // only a piece that waits is parked
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      park |-> whaz_valid_q && whaz_blocked_q);
+      park |-> whaz_valid_q && whaz_blocked_q && piece_valid_q && piece_blocked_q);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) park);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) park && !park_last);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_fire && whaz_blocked_q);
 
   // an access that overlaps nothing is never held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -397,14 +418,21 @@ bind mpim_host_port mpim_host_port_checker #(
   .whaz_wait_src_q(u_write.whaz_wait_src_q),
   .whaz_wait_read_q(u_write.whaz_wait_read_q),
   .whaz_wait_write_q(u_write.whaz_wait_write_q),
+  .piece_valid_q(u_write.piece_valid_q),
+  .piece_blocked_q(u_write.piece_blocked_q),
   .park(u_write.park),
+  .park_last(u_write.park_last),
   .park_waiting(u_write.park_waiting),
   .hold_fire(u_write.hold_fire),
+  .piece_hold_valid_q(u_write.u_hold.valid_q),
+  .piece_hold_entry_q(u_write.u_hold.entry_q),
+  .write_b_load(u_write.u_rsp.b_load),
+  .write_b_idx(u_write.u_rsp.b_idx),
   .hold_wait_dst(u_write.u_hold.wait_dst_q[u_write.u_hold.offer_idx]),
   .hold_wait_src(u_write.u_hold.wait_src_q[u_write.u_hold.offer_idx]),
   .hold_wait_read(u_write.u_hold.wait_read_q[u_write.u_hold.offer_idx]),
   .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx]),
-  .skid_head_valid_q(u_rbuf.skid_head_valid_q),
-  .skid_spare_valid_q(u_rbuf.skid_spare_valid_q),
-  .skid_pop(u_rbuf.skid_pop)
+  .skid_head_valid_q(u_rbuf.u_store.skid_head_valid_q),
+  .skid_spare_valid_q(u_rbuf.u_store.skid_spare_valid_q),
+  .skid_pop(u_rbuf.u_store.skid_pop)
 );
