@@ -103,8 +103,6 @@ module mpim_opbuf_slot_table
 
   // slots that carry a link use, and the link check
   logic [SlotsPerBank-1:0] linked_q;
-  logic [FreeCountW-1:0] linked_count_q;
-  logic link_fire_q;
   logic link_stage_q;
   logic link_hit_q;
   logic [BankSlotW-1:0] link_slot_q;
@@ -306,9 +304,11 @@ module mpim_opbuf_slot_table
     end
   end
 
-  assign link_cap_ok = {1'b0, free_count_q}
-                     > ((FreeCountW + 1)'(SlotReserve) + {1'b0, linked_count_q}
-                        + (FreeCountW + 1)'(link_fire_q));
+  // A link is granted only while more than SlotReserve slots are free, as for a younger
+  // command's allocation, so slots held for commands younger than the oldest one still
+  // allocating never exceed SlotsPerBank - SlotReserve. Linked slots do not count, because a
+  // link takes no free slot.
+  assign link_cap_ok = free_count_q > FreeCountW'(SlotReserve);
   assign link_done_o = link_valid_i && link_stage_q;
   assign link_ok_o = link_hit_q && link_keys_valid && link_cap_ok
                   && (state_q[link_slot_q] != SlotFree)
@@ -323,10 +323,8 @@ module mpim_opbuf_slot_table
       link_stage_q <= 1'b0;
       link_hit_q <= 1'b0;
       link_slot_q <= '0;
-      link_fire_q <= 1'b0;
     end else begin
       link_stage_q <= link_valid_i && !link_stage_q;
-      link_fire_q <= link_fire;
       if (link_valid_i && !link_stage_q) begin
         link_hit_q <= link_map_hit;
         link_slot_q <= link_map_slot;
@@ -414,20 +412,10 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // link bookkeeping, counted for the cap until the slot is freed
-  logic [FreeCountW-1:0] linked_count;
-
-  always_comb begin
-    linked_count = '0;
-    for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-      linked_count += FreeCountW'(linked_q[slot]);
-    end
-  end
-
+  // a slot carries a link from its first link use until it is freed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linked_q <= '0;
-      linked_count_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
         if ((alloc_onehot[slot] && alloc_fire) || slot_freed[slot] || slot_kill[slot]) begin
@@ -436,7 +424,6 @@ module mpim_opbuf_slot_table
           linked_q[slot] <= 1'b1;
         end
       end
-      linked_count_q <= linked_count;
     end
   end
 

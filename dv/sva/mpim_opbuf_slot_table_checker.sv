@@ -4,6 +4,7 @@ module mpim_opbuf_slot_table_checker
   parameter int unsigned NumPorts = DefNumPorts,
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned SlotsPerBank = DefSlotsPerBank,
+  parameter int unsigned SlotReserve = DefSlotReserve,
   localparam int unsigned NumSubBanks = 4,
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank),
   localparam int unsigned FreeCountW = $clog2(SlotsPerBank + 1),
@@ -146,6 +147,11 @@ module mpim_opbuf_slot_table_checker
   assert property (link_fire |-> (slot_release_count[link_slot_q] == '0) && !flush_hit[link_slot_q])
   else $error("link to a slot released or flushed in the same cycle");
 
+  // link cap, the same free-slot test as an allocation without the reserve
+  assert property (link_fire |-> (free_count_q > FreeCountW'(SlotReserve)))
+  else $error("link granted with %0d free slots against a reserve of %0d", free_count_q,
+              SlotReserve);
+
   logic link_fired_q;
   logic [BankSlotW-1:0] link_slot_seen_q;
   logic [UseCountW-1:0] link_use_before_q;
@@ -182,5 +188,6 @@ endmodule
 bind mpim_opbuf_slot_table mpim_opbuf_slot_table_checker #(
   .NumPorts(NumPorts),
   .QueueDepth(QueueDepth),
-  .SlotsPerBank(SlotsPerBank)
+  .SlotsPerBank(SlotsPerBank),
+  .SlotReserve(SlotReserve)
 ) u_checker (.*);

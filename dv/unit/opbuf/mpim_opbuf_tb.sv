@@ -1356,7 +1356,7 @@ module mpim_opbuf_tb;
     link_expect(answer, 1'b0, 0, SlotFree, "producer release after its reader left");
     link_retire(0);
 
-    // cap: a link needs more free slots than the reserve plus the linked slots
+    // cap: a link needs more free slots than the reserve, and linked slots do not count
     link_alloc(2, 2, 1'b1, producer_slot);
     link_fill(producer_slot, written);
     for (int slot = 0; slot < int'(SlotsPerBank) - int'(SlotReserve) - 2; slot++) begin
@@ -1367,7 +1367,10 @@ module mpim_opbuf_tb;
     link_request(1, 6, 2, 2, 1'b0, ok);
     check(ok, "link case: link with one slot above the reserve refused");
     link_request(1, 7, 2, 2, 1'b0, ok);
-    check(!ok, "link case: link past the cap granted");
+    check(ok, "link case: second link with one slot above the reserve refused");
+    link_alloc(0, 6, 1'b0, filler, OperandA);
+    link_request(3, 2, 2, 2, 1'b0, ok);
+    check(!ok, "link case: link with the reserve alone free granted");
 
     link_idle();
     repeat (4) link_clock();
