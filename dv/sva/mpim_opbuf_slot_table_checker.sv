@@ -152,6 +152,10 @@ module mpim_opbuf_slot_table_checker
   else $error("link granted with %0d free slots against a reserve of %0d", free_count_q,
               SlotReserve);
 
+  // every linked slot was held before its first link, while the reserve was still free
+  assert property ($countones(linked_q) < int'(SlotsPerBank - SlotReserve))
+  else $error("%0d linked slots against a reserve of %0d", $countones(linked_q), SlotReserve);
+
   logic link_fired_q;
   logic [BankSlotW-1:0] link_slot_seen_q;
   logic [UseCountW-1:0] link_use_before_q;
