@@ -128,19 +128,23 @@ module mpim_seq_overlap
     end
   end
 
-  // A source met by exactly one running entry records it as its producer and decides per
-  // sector in the fetch. Any other overlap waits on whole ranges as a row of the wait mask.
+  // A source met by exactly one entry, running and not data-complete, records it as its
+  // producer and decides per sector in the fetch. Any other overlap waits on whole ranges as a
+  // row of the wait mask. Data-complete entries count too: a younger writer that is already
+  // data-complete holds a newer version than a live older one.
   logic [QueueDepth-1:0] mask_row;
   src_producer_t [NumSources-1:0] enter_producer;
 
   always_comb begin
     mask_row = '0;
     for (int source = 0; source < NumSources; source++) begin
+      logic [QueueDepth-1:0] writers;
       logic [QueueDepth-1:0] meets;
       logic sole;
       producer_info_t info;
-      meets = hit_q[source] & visible_i & ~complete_i;
-      sole = one_hot(meets) && ((meets & run_i) != '0);
+      writers = hit_q[source] & visible_i;
+      meets = writers & ~complete_i;
+      sole = one_hot(writers) && ((meets & run_i) != '0);
       info = '0;
       enter_producer[source].entry = '0;
       for (int entry = 0; entry < QueueDepth; entry++) begin

@@ -124,20 +124,25 @@ module mpim_sequencer_checker
 
   // An older writer that meets a source either sets the range wait, or is the sole writer of
   // that source and is recorded as its producer, so that the fetch decides per sector.
+  // A recorded producer is also the only older writer still in the queue, data-complete or
+  // not, so no younger version of the source can be skipped by a link.
   logic [QueueDepth-1:0][1:0][QueueDepth-1:0] writer_meets;
+  logic [QueueDepth-1:0][1:0][QueueDepth-1:0] writer_any;
 
   always_comb begin
     for (int entry = 0; entry < QueueDepth; entry++) begin
       for (int older = 0; older < QueueDepth; older++) begin
-        logic live;
-        live = visible_q[older] && !complete_q[older] && (offset(older) < offset(entry));
-        writer_meets[entry][0][older] = live && op_reads_a(info_q[entry].opcode)
+        logic queued;
+        queued = visible_q[older] && (offset(older) < offset(entry));
+        writer_any[entry][0][older] = queued && op_reads_a(info_q[entry].opcode)
             && meets(info_q[older].dst, info_q[older].num_sectors, info_q[entry].src_a,
                      info_q[entry].num_sectors);
-        writer_meets[entry][1][older] = live
+        writer_any[entry][1][older] = queued
             && op_reads_b_vector(info_q[entry].opcode, info_q[entry].b_scalar)
             && meets(info_q[older].dst, info_q[older].num_sectors, info_q[entry].src_b,
                      info_q[entry].num_sectors);
+        writer_meets[entry][0][older] = writer_any[entry][0][older] && !complete_q[older];
+        writer_meets[entry][1][older] = writer_any[entry][1][older] && !complete_q[older];
       end
     end
   end
@@ -150,6 +155,11 @@ module mpim_sequencer_checker
             || (seq_src_producer_o[entry][source].valid
                 && (writer_meets[entry][source]
                     == (QueueDepth'(1) << seq_src_producer_o[entry][source].entry[IdxW-1:0]))));
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        visible_q[entry] && seq_src_producer_o[entry][source].valid
+        |-> writer_any[entry][source]
+            == (QueueDepth'(1) << seq_src_producer_o[entry][source].entry[IdxW-1:0]));
     end
   end
 
