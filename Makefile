@@ -38,9 +38,9 @@ TEST_DIR := $(BUILD_DIR)/tests
 COVERAGE_BUILDS := full4 intmove4
 TEST_ENV = BUILD_DIR=$(TEST_DIR) COVERAGE="$(COVERAGE_BUILDS)"
 
-# the ci tier of the test list
+# the ci tier of the test list, and one seed of each unit testbench
 test:
-	$(TEST_ENV) TIER=ci bash dv/run_all.sh
+	$(TEST_ENV) TIER=ci SEQ_UNIT_SEEDS=1 OPBUF_UNIT_SEEDS=1 FMA_UNIT_SEEDS=1 bash dv/run_all.sh
 
 test-full:
 	$(TEST_ENV) bash dv/run_all.sh
