@@ -111,18 +111,31 @@ module mpim_fetch
     end
   end
 
+  typedef struct packed {
+    logic fill;
+    logic copy;
+    logic two;
+    logic wide;
+  } entry_class_t;
+
   // fields shared by every walker, decoded once per entry
   logic [QueueDepth-1:0] entry_run;
+  entry_class_t [QueueDepth-1:0] entry_class;
+  entry_class_t [QueueDepth-1:0] entry_class_q;
   logic [QueueDepth-1:0] entry_fill;
   logic [QueueDepth-1:0] entry_two;
   logic [QueueDepth-1:0] entry_ready_on_fill;
+  logic [QueueDepth-1:0] entry_wide;
   logic [QueueDepth-1:0][SectorCntW-1:0] entry_sectors;
   sector_addr_t [QueueDepth-1:0] entry_first_base;
   sector_addr_t [QueueDepth-1:0] entry_second_base;
-  logic [QueueDepth-1:0] entry_wide;
   logic [QueueDepth-1:0][63:0] entry_scalar;
   logic [NumPorts-1:0][QueueDepth-1:0] entry_work;
-  src_producer_t [QueueDepth-1:0][1:0] entry_producer;
+  logic [NumPorts-1:0][QueueDepth-1:0] entry_work_q;
+  src_producer_t [QueueDepth-1:0] entry_a_producer;
+  logic [QueueDepth-1:0] entry_b_live;
+  logic [QueueDepth-1:0][SectorIdxW+1:0] entry_b_offset;
+  logic [QueueDepth-1:0][SectorCntW-1:0] entry_b_sectors;
 
   function automatic logic [NumPorts-1:0] rotate_ports(logic [NumPorts-1:0] ports, port_sel_t first);
     /* verilator lint_off UNUSEDSIGNAL */  // the low half is the rotated-out copy
@@ -137,37 +150,63 @@ module mpim_fetch
     logic [NumPorts-1:0] span;
     logic [NumPorts-1:0] first_ports;
     logic [NumPorts-1:0] second_ports;
+    port_sel_t first_port;
 
     assign opcode = seq_cmd_table_i[entry].opcode;
+    assign entry_class[entry] = '{
+            fill: (opcode == OpFill),
+            copy: (opcode == OpCopy),
+            two: op_reads_b_vector(opcode, seq_cmd_table_i[entry].b_scalar),
+            wide: type_is_wide(seq_cmd_table_i[entry].etype)
+        };
+    assign first_port = entry_class[entry].fill ? seq_cmd_table_i[entry].dst[PortSelW-1:0]
+                                                : seq_cmd_table_i[entry].src_a[PortSelW-1:0];
+
     assign entry_run[entry] = seq_cmd_table_i[entry].run;
-    assign entry_fill[entry] = (opcode == OpFill);
-    assign entry_two[entry] = op_reads_b_vector(opcode, seq_cmd_table_i[entry].b_scalar);
-    assign entry_ready_on_fill[entry] = (opcode == OpFill) || (opcode == OpCopy);
+    assign entry_fill[entry] = entry_class_q[entry].fill;
+    assign entry_two[entry] = entry_class_q[entry].two;
+    assign entry_ready_on_fill[entry] = entry_class_q[entry].fill || entry_class_q[entry].copy;
+    assign entry_wide[entry] = entry_class_q[entry].wide;
     assign entry_sectors[entry] = seq_cmd_table_i[entry].num_sectors;
-    assign entry_first_base[entry] = (opcode == OpFill) ? seq_cmd_table_i[entry].dst
-                                                        : seq_cmd_table_i[entry].src_a;
+    assign entry_first_base[entry] = entry_class_q[entry].fill ? seq_cmd_table_i[entry].dst
+                                                              : seq_cmd_table_i[entry].src_a;
     assign entry_second_base[entry] = seq_cmd_table_i[entry].src_b;
-    assign entry_wide[entry] = type_is_wide(seq_cmd_table_i[entry].etype);
     assign entry_scalar[entry] = seq_cmd_table_i[entry].scalar;
 
     // only a copy takes source a from a link, lane operations write their result over it
     always_comb begin
-      entry_producer[entry] = seq_src_producer_i[entry];
-      entry_producer[entry][0].home = seq_src_producer_i[entry][0].home && (opcode == OpCopy);
-      entry_producer[entry][1].home = 1'b0;
+      entry_a_producer[entry] = seq_src_producer_i[entry][0];
+      entry_a_producer[entry].home = seq_src_producer_i[entry][0].home && entry_class_q[entry].copy;
     end
+
+    assign entry_b_live[entry] = seq_src_producer_i[entry][1].valid;
+    assign entry_b_offset[entry] = seq_src_producer_i[entry][1].offset;
+    assign entry_b_sectors[entry] = seq_src_producer_i[entry][1].sectors;
 
     // ports with a sector of the operand, the span rotated to its first port
     for (genvar port = 0; port < NumPorts; port++) begin : g_span
       assign span[port] = (SectorCntW'(port) < entry_sectors[entry]);
     end
 
-    assign first_ports = rotate_ports(span, entry_first_base[entry][PortSelW-1:0]);
-    assign second_ports = entry_two[entry] ? rotate_ports(span, entry_second_base[entry][PortSelW-1:0])
-                                           : '0;
+    assign first_ports = rotate_ports(span, first_port);
+    assign second_ports = entry_class[entry].two
+                        ? rotate_ports(span, seq_cmd_table_i[entry].src_b[PortSelW-1:0]) : '0;
 
     for (genvar port = 0; port < NumPorts; port++) begin : g_work
       assign entry_work[port][entry] = first_ports[port] || second_ports[port];
+    end
+  end
+
+  // The class and the work masks are registered to keep the opcode decode off the walkers'
+  // pick path. They stay in step with visible_q because the sequencer writes an entry in the
+  // cycle its tail passes it, and the fields they come from hold while the entry is visible.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_class_q <= '0;
+      entry_work_q <= '0;
+    end else begin
+      entry_class_q <= entry_class;
+      entry_work_q <= entry_work;
     end
   end
 
@@ -199,7 +238,7 @@ module mpim_fetch
       .fetch_entry_visible_i      (visible_q),
       .fetch_entry_from_head_i    (from_head_q),
       .fetch_head_index_i         (head_index_q),
-      .fetch_entry_work_i         (entry_work[port]),
+      .fetch_entry_work_i         (entry_work_q[port]),
       .fetch_entry_run_i          (entry_run),
       .fetch_entry_fill_i         (entry_fill),
       .fetch_entry_two_i          (entry_two),
@@ -210,7 +249,10 @@ module mpim_fetch
       .fetch_entry_wide_i         (entry_wide),
       .fetch_entry_scalar_i       (entry_scalar),
       .seq_src_wait_i             (seq_src_wait_i),
-      .fetch_entry_producer_i     (entry_producer),
+      .fetch_entry_a_producer_i   (entry_a_producer),
+      .fetch_entry_b_live_i       (entry_b_live),
+      .fetch_entry_b_offset_i     (entry_b_offset),
+      .fetch_entry_b_sectors_i    (entry_b_sectors),
       .fetch_tag_limit_i          (tag_limit_q),
       .walker_key_o               (walker_key[port]),
       .fetch_oldest_valid_i       (oldest_valid),

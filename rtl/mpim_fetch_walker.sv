@@ -27,7 +27,10 @@ module mpim_fetch_walker
   input logic         [QueueDepth-1:0]                 fetch_entry_wide_i,
   input logic         [QueueDepth-1:0][          63:0] fetch_entry_scalar_i,
   input logic         [QueueDepth-1:0]                 seq_src_wait_i,
-  input src_producer_t [QueueDepth-1:0][1:0]           fetch_entry_producer_i,
+  input src_producer_t [QueueDepth-1:0]                fetch_entry_a_producer_i,
+  input logic         [QueueDepth-1:0]                 fetch_entry_b_live_i,
+  input logic         [QueueDepth-1:0][SectorIdxW+1:0] fetch_entry_b_offset_i,
+  input logic         [QueueDepth-1:0][SectorCntW-1:0] fetch_entry_b_sectors_i,
   input logic         [ TagCountW-1:0]                 fetch_tag_limit_i,
 
   // oldest command still allocating over all walkers
@@ -94,10 +97,16 @@ module mpim_fetch_walker
 
   typedef logic [SectorIdxW+1:0] producer_offset_t;
 
+  // producer sectors that a source reads, as an offset and a count
   typedef struct packed {
-    cmd_idx_t entry;
     producer_offset_t offset;
     logic [SectorCntW-1:0] sectors;
+  } walk_hold_t;
+
+  // only source a can be linked, so source b keeps its hold range alone
+  typedef struct packed {
+    cmd_idx_t entry;
+    walk_hold_t hold;
     logic [SectorCntW-1:0] whole;
     logic home;
     logic fill;
@@ -107,7 +116,6 @@ module mpim_fetch_walker
     operand_e operand;
     upper_t upper;
     port_sel_t offset;
-    walk_producer_t producer;
   } walk_operand_t;
 
   typedef struct packed {
@@ -117,6 +125,8 @@ module mpim_fetch_walker
     logic two;
     walk_operand_t first;
     walk_operand_t second;
+    walk_producer_t a_producer;
+    walk_hold_t b_hold;
     visit_t last;
   } walk_cmd_t;
 
@@ -161,15 +171,13 @@ module mpim_fetch_walker
   endfunction
 
   // the first sector at this port, a borrow past the base port moves to the next round
-  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base,
-                                                 walk_producer_t producer);
+  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base);
     logic [PortSelW:0] offset;
     offset = {1'b0, port_sel_t'(Port)} - {1'b0, base[PortSelW-1:0]};
     return '{
         operand: operand,
         upper: base[SectorAddrW-1:PortSelW] + upper_t'(offset[PortSelW]),
-        offset: offset[PortSelW-1:0],
-        producer: producer
+        offset: offset[PortSelW-1:0]
     };
   endfunction
 
@@ -235,24 +243,29 @@ module mpim_fetch_walker
   logic [SectorCntW-1:0] pick_sectors;
 
   assign pick_sectors = fetch_entry_sectors_i[pick_entry_q];
-  walk_producer_t [1:0] pick_producer;
 
-  // the valid bit is read live at each visit
-  for (genvar source = 0; source < 2; source++) begin : g_pick_producer
-    assign pick_producer[source] = '{
-            entry: fetch_entry_producer_i[pick_entry_q][source].entry,
-            offset: fetch_entry_producer_i[pick_entry_q][source].offset,
-            sectors: fetch_entry_producer_i[pick_entry_q][source].sectors,
-            whole: fetch_entry_producer_i[pick_entry_q][source].whole,
-            home: fetch_entry_producer_i[pick_entry_q][source].home,
-            fill: fetch_entry_producer_i[pick_entry_q][source].fill
-        };
-  end
+  // the producer valid bits are read live at each visit
+  walk_producer_t pick_a_producer;
+  walk_hold_t pick_b_hold;
+
+  assign pick_a_producer = '{
+          entry: fetch_entry_a_producer_i[pick_entry_q].entry,
+          hold: '{
+              offset: fetch_entry_a_producer_i[pick_entry_q].offset,
+              sectors: fetch_entry_a_producer_i[pick_entry_q].sectors
+          },
+          whole: fetch_entry_a_producer_i[pick_entry_q].whole,
+          home: fetch_entry_a_producer_i[pick_entry_q].home,
+          fill: fetch_entry_a_producer_i[pick_entry_q].fill
+      };
+  assign pick_b_hold = '{
+          offset: fetch_entry_b_offset_i[pick_entry_q],
+          sectors: fetch_entry_b_sectors_i[pick_entry_q]
+      };
 
   assign pick_a = place_operand(fetch_entry_fill_i[pick_entry_q] ? OperandD : OperandA,
-                                fetch_entry_first_base_i[pick_entry_q], pick_producer[0]);
-  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q],
-                                pick_producer[1]);
+                                fetch_entry_first_base_i[pick_entry_q]);
+  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q]);
   assign pick_a_sectors = port_sectors(pick_a.offset, pick_sectors);
   assign pick_b_sectors = fetch_entry_two_i[pick_entry_q] ? port_sectors(pick_b.offset, pick_sectors)
                                                           : '0;
@@ -265,6 +278,8 @@ module mpim_fetch_walker
           two: fetch_entry_two_i[pick_entry_q],
           first: pick_b_first ? pick_b : pick_a,
           second: pick_b_first ? pick_a : pick_b,
+          a_producer: pick_a_producer,
+          b_hold: pick_b_hold,
           last: visit_t'(pick_a_sectors) + visit_t'(pick_b_sectors) - 1'b1
       };
 
@@ -312,8 +327,9 @@ module mpim_fetch_walker
 
   // A sector that a live producer writes is linked to its result or waits for it to be
   // data-complete. The producer index of the sector is the reader index plus the offset.
+  logic visit_b;
   logic visit_source_live;
-  walk_producer_t visit_producer;
+  walk_hold_t visit_hold;
   producer_offset_t visit_producer_sector;
   logic visit_held;
   logic visit_link;
@@ -324,14 +340,15 @@ module mpim_fetch_walker
   logic link_answer;
   logic link_load;
 
-  assign visit_source_live =
-      fetch_entry_producer_i[cur_q.entry][visit_operand.operand == OperandB].valid;
-  assign visit_producer = visit_operand.producer;
-  assign visit_producer_sector = producer_offset_t'(visit_sector) + visit_producer.offset;
+  assign visit_b = (visit_operand.operand == OperandB);
+  assign visit_source_live = visit_b ? fetch_entry_b_live_i[cur_q.entry]
+                                     : fetch_entry_a_producer_i[cur_q.entry].valid;
+  assign visit_hold = visit_b ? cur_q.b_hold : cur_q.a_producer.hold;
+  assign visit_producer_sector = producer_offset_t'(visit_sector) + visit_hold.offset;
   assign visit_held = visit_source_live && !cur_q.fill && !visit_producer_sector[SectorIdxW+1]
-                   && (visit_producer_sector[SectorIdxW:0] < visit_producer.sectors);
-  assign visit_link = visit_held && visit_producer.home && !link_refused_q
-                   && (visit_producer_sector[SectorIdxW:0] < visit_producer.whole);
+                   && (visit_producer_sector[SectorIdxW:0] < visit_hold.sectors);
+  assign visit_link = visit_held && !visit_b && cur_q.a_producer.home && !link_refused_q
+                   && (visit_producer_sector[SectorIdxW:0] < cur_q.a_producer.whole);
 
   assign link_answer = link_valid_q && opbuf_fetch_link_done_i;
   assign link_step = link_answer && opbuf_fetch_link_ok_i && link_current_q && !cur_drop;
@@ -371,8 +388,8 @@ module mpim_fetch_walker
           cmd: cmd_idx_t'(cur_q.entry),
           operand: visit_operand.operand,
           round: round_t'(visit_round),
-          producer: visit_producer.entry,
-          producer_operand: visit_producer.fill ? OperandD : OperandA,
+          producer: cur_q.a_producer.entry,
+          producer_operand: cur_q.a_producer.fill ? OperandD : OperandA,
           producer_round: round_t'(visit_producer_sector[SectorIdxW-1:PortSelW])
       };
     end
@@ -664,10 +681,17 @@ module mpim_fetch_walker
   assign fetch_opbuf_fill_valid_o = fill_valid_q;
   assign fetch_opbuf_fill_o = fill_q;
 
-  // per-entry outstanding sectors and first read error
+  // per-entry outstanding sectors and first read error. A key of all ones
+  // means no error, so a failing read always wins over it.
   pending_t [QueueDepth-1:0] pending_q;
-  logic [QueueDepth-1:0] err_valid_q;
   err_key_t [QueueDepth-1:0] err_key_q;
+  entry_t err_entry;
+  logic err_record;
+
+  // a cancelled command raises no error of its own
+  assign err_entry = skid_info.entry;
+  assign err_record = read_done && read_err && fetch_entry_run_i[err_entry]
+                      && (read_err_key < err_key_q[err_entry]);
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
     logic pending_inc;
@@ -676,11 +700,7 @@ module mpim_fetch_walker
 
     assign pending_inc = alloc_used && (alloc_side_q.entry == entry_t'(entry));
     assign pending_dec = fill_fire && fill_q.last && (fill_entry_q == entry_t'(entry));
-
-    // a cancelled command raises no error of its own
-    assign err_take = read_done && read_err && (skid_info.entry == entry_t'(entry))
-                      && fetch_entry_run_i[entry]
-                      && (!err_valid_q[entry] || (read_err_key < err_key_q[entry]));
+    assign err_take = err_record && (err_entry == entry_t'(entry));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -692,22 +712,18 @@ module mpim_fetch_walker
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        err_valid_q[entry] <= 1'b0;
-        err_key_q[entry]   <= '1;
+        err_key_q[entry] <= '1;
       end else if (!fetch_entry_visible_i[entry]) begin
-        err_valid_q[entry] <= 1'b0;
-        err_key_q[entry]   <= '1;
+        err_key_q[entry] <= '1;
       end else if (err_take) begin
-        err_valid_q[entry] <= 1'b1;
-        err_key_q[entry]   <= read_err_key;
+        err_key_q[entry] <= read_err_key;
       end
     end
   end
 
   // progress seen from this port, held back in the first cycle of a reused
-  // entry because its todo bit and error clear one cycle late
+  // entry because its todo bit clears one cycle late
   logic [QueueDepth-1:0] done_q;
-  err_key_t [QueueDepth-1:0] err_out_q;
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_progress
     logic busy;
@@ -722,16 +738,16 @@ module mpim_fetch_walker
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         done_q[entry] <= 1'b0;
-        err_out_q[entry] <= '1;
       end else begin
         done_q[entry] <= !busy && fetch_entry_visible_i[entry];
-        err_out_q[entry] <= (err_valid_q[entry] && fetch_entry_visible_i[entry]) ? err_key_q[entry] : '1;
       end
     end
   end
 
+  // the key clears while the entry is not visible, so a reused entry never
+  // shows the error of its previous command
   assign walker_done_o = done_q;
-  assign walker_err_key_o = err_out_q;
+  assign walker_err_key_o = err_key_q;
 
   // stalls
   assign walker_tag_stall_o = cur_valid_q && cur_run && !cur_wait && !visit_held && !cur_q.fill

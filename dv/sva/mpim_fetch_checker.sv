@@ -4,7 +4,8 @@ module mpim_fetch_checker
   parameter int unsigned NumPorts = DefNumPorts,
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned EngineReadTags = DefEngineReadTags,
-  localparam int unsigned TagCountW = $clog2(VaultReadTags + 1)
+  localparam int unsigned TagCountW = $clog2(VaultReadTags + 1),
+  localparam int unsigned ClassW = 4
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -35,7 +36,13 @@ module mpim_fetch_checker
   input logic        [NumPorts-1:0] opbuf_fetch_fill_ready_i,
 
   input logic [NumPorts-1:0][TagCountW-1:0] walker_tags_held,
-  input logic [NumPorts-1:0]                walker_tag_claim
+  input logic [NumPorts-1:0]                walker_tag_claim,
+
+  // registered per-entry decode and the decode of the current table
+  input logic [NumPorts-1:0][QueueDepth-1:0] entry_work,
+  input logic [NumPorts-1:0][QueueDepth-1:0] entry_work_q,
+  input logic [QueueDepth-1:0][ClassW-1:0]   entry_class,
+  input logic [QueueDepth-1:0][ClassW-1:0]   entry_class_q
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
@@ -92,6 +99,20 @@ module mpim_fetch_checker
     src_done_visible :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_seq_src_done_o[entry] |-> entry_visible[entry] || visible_q);
+
+    // the walkers read the registered decode while the entry stays visible
+    logic [NumPorts-1:0] work;
+    logic [NumPorts-1:0] work_q;
+
+    for (genvar port = 0; port < NumPorts; port++) begin : g_work
+      assign work[port] = entry_work[port][entry];
+      assign work_q[port] = entry_work_q[port][entry];
+    end
+
+    decode_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visible_q && entry_visible[entry]
+      |-> (work_q == work) && (entry_class_q[entry] == entry_class[entry]));
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
