@@ -113,7 +113,6 @@ module mpim_fetch_walker
   } walk_producer_t;
 
   typedef struct packed {
-    operand_e operand;
     upper_t upper;
     port_sel_t offset;
   } walk_operand_t;
@@ -123,8 +122,9 @@ module mpim_fetch_walker
     logic fill;
     logic ready_on_fill;
     logic two;
-    walk_operand_t first;
-    walk_operand_t second;
+    logic b_first;
+    walk_operand_t a;
+    walk_operand_t b;
     walk_producer_t a_producer;
     walk_hold_t b_hold;
     visit_t last;
@@ -171,11 +171,10 @@ module mpim_fetch_walker
   endfunction
 
   // the first sector at this port, a borrow past the base port moves to the next round
-  function automatic walk_operand_t place_operand(operand_e operand, sector_addr_t base);
+  function automatic walk_operand_t place_operand(sector_addr_t base);
     logic [PortSelW:0] offset;
     offset = {1'b0, port_sel_t'(Port)} - {1'b0, base[PortSelW-1:0]};
     return '{
-        operand: operand,
         upper: base[SectorAddrW-1:PortSelW] + upper_t'(offset[PortSelW]),
         offset: offset[PortSelW-1:0]
     };
@@ -263,9 +262,8 @@ module mpim_fetch_walker
           sectors: fetch_entry_b_sectors_i[pick_entry_q]
       };
 
-  assign pick_a = place_operand(fetch_entry_fill_i[pick_entry_q] ? OperandD : OperandA,
-                                fetch_entry_first_base_i[pick_entry_q]);
-  assign pick_b = place_operand(OperandB, fetch_entry_second_base_i[pick_entry_q]);
+  assign pick_a = place_operand(fetch_entry_first_base_i[pick_entry_q]);
+  assign pick_b = place_operand(fetch_entry_second_base_i[pick_entry_q]);
   assign pick_a_sectors = port_sectors(pick_a.offset, pick_sectors);
   assign pick_b_sectors = fetch_entry_two_i[pick_entry_q] ? port_sectors(pick_b.offset, pick_sectors)
                                                           : '0;
@@ -276,8 +274,9 @@ module mpim_fetch_walker
           fill: fetch_entry_fill_i[pick_entry_q],
           ready_on_fill: fetch_entry_ready_on_fill_i[pick_entry_q],
           two: fetch_entry_two_i[pick_entry_q],
-          first: pick_b_first ? pick_b : pick_a,
-          second: pick_b_first ? pick_a : pick_b,
+          b_first: pick_b_first,
+          a: pick_a,
+          b: pick_b,
           a_producer: pick_a_producer,
           b_hold: pick_b_hold,
           last: visit_t'(pick_a_sectors) + visit_t'(pick_b_sectors) - 1'b1
@@ -291,7 +290,9 @@ module mpim_fetch_walker
   logic cur_wait;
   logic visit_phase;
   port_round_t visit_round;
+  logic visit_b;
   walk_operand_t visit_operand;
+  operand_e visit_source;
   sector_idx_t visit_sector;
   sector_addr_t visit_addr;
   logic visit_last;
@@ -305,7 +306,9 @@ module mpim_fetch_walker
   assign cur_wait = seq_src_wait_i[cur_q.entry] && !cur_q.fill;
   assign visit_phase = cur_q.two && visit_q[0];
   assign visit_round = cur_q.two ? port_round_t'(visit_q >> 1) : port_round_t'(visit_q);
-  assign visit_operand = visit_phase ? cur_q.second : cur_q.first;
+  assign visit_b = (visit_phase != cur_q.b_first);
+  assign visit_operand = visit_b ? cur_q.b : cur_q.a;
+  assign visit_source = visit_b ? OperandB : cur_q.fill ? OperandD : OperandA;
   assign visit_sector = {visit_round, visit_operand.offset};
   assign visit_addr = {visit_operand.upper + upper_t'(visit_round), port_sel_t'(Port)};
   assign visit_last = (visit_q == cur_q.last);
@@ -327,7 +330,6 @@ module mpim_fetch_walker
 
   // A sector that a live producer writes is linked to its result or waits for it to be
   // data-complete. The producer index of the sector is the reader index plus the offset.
-  logic visit_b;
   logic visit_source_live;
   walk_hold_t visit_hold;
   producer_offset_t visit_producer_sector;
@@ -340,7 +342,6 @@ module mpim_fetch_walker
   logic link_answer;
   logic link_load;
 
-  assign visit_b = (visit_operand.operand == OperandB);
   assign visit_source_live = visit_b ? fetch_entry_b_live_i[cur_q.entry]
                                      : fetch_entry_a_producer_i[cur_q.entry].valid;
   assign visit_hold = visit_b ? cur_q.b_hold : cur_q.a_producer.hold;
@@ -386,7 +387,7 @@ module mpim_fetch_walker
     if (link_load) begin
       link_q <= '{
           cmd: cmd_idx_t'(cur_q.entry),
-          operand: visit_operand.operand,
+          operand: visit_source,
           round: round_t'(visit_round),
           producer: cur_q.a_producer.entry,
           producer_operand: cur_q.a_producer.fill ? OperandD : OperandA,
@@ -466,7 +467,7 @@ module mpim_fetch_walker
     if (alloc_load) begin
       alloc_q <= '{
           cmd: cmd_idx_t'(cur_q.entry),
-          operand: visit_operand.operand,
+          operand: visit_source,
           round: round_t'(visit_round),
           use_reserve: fetch_oldest_valid_i && (fetch_oldest_entry_i == cur_q.entry),
           ready_on_fill: cur_q.ready_on_fill
