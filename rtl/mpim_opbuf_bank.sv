@@ -100,7 +100,6 @@ module mpim_opbuf_bank
   logic [SlotsPerBank-1:0] flush_kill;
 
   // one request per lane port
-  logic [NumLanePorts-1:0] lane_valid;
   logic [NumLanePorts-1:0] lane_ok;
   logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_pick;
   slot_idx_t [NumLanePorts-1:0] lane_slot;
@@ -108,6 +107,7 @@ module mpim_opbuf_bank
   logic [NumLanePorts-1:0] lane_release;
   sub_mask_t [NumLanePorts-1:0] lane_sub;
   sub_mask_t [NumLanePorts-1:0] lane_wanted;
+  sub_mask_t [NumLanePorts-1:0][NumLaneSlices-1:0] lane_req_sub;
 
   for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_port
     logic [NumLaneSlices-1:0] req;
@@ -133,6 +133,8 @@ module mpim_opbuf_bank
     // allocated for operand B, and every other lane or writeback access a slot
     // that is not.
     sub_mask_t [NumLaneSlices-1:0] req_sub;
+
+    assign lane_req_sub[port] = req_sub;
 
     for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_req_sub
       if (port == PortWrite) begin : g_write
@@ -164,8 +166,6 @@ module mpim_opbuf_bank
       end
     end
 
-    assign lane_valid[port] = (req != '0);
-
     always_comb begin
       lane_wanted[port] = '0;
       for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
@@ -174,29 +174,40 @@ module mpim_opbuf_bank
     end
   end
 
-  // write, then a, then b on a shared sub-bank
-  sub_mask_t lane_taken;
+  // A lane read gives way to every sub-bank that a higher-priority lane
+  // request names, picked or not. The blocking test then runs beside the
+  // arbiters instead of after them, which keeps the grant one gate behind
+  // the pick. Two writers or two readers of one kind seldom name one bank in
+  // the same cycle, so the lost accesses are rare.
+  logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_block;
+  logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_grant;
 
-  assign lane_ok[PortWrite] = lane_valid[PortWrite];
-  assign lane_ok[PortA] = lane_valid[PortA]
-                       && !(lane_valid[PortWrite] && ((lane_sub[PortA] & lane_sub[PortWrite]) != '0));
-  assign lane_ok[PortB] = lane_valid[PortB]
-                       && !(lane_valid[PortWrite] && ((lane_sub[PortB] & lane_sub[PortWrite]) != '0))
-                       && !(lane_valid[PortA] && ((lane_sub[PortB] & lane_sub[PortA]) != '0));
-
-  // A lane port that loses wants a sub-bank that a winner already holds, so
-  // the requests alone give the taken set, without waiting for the grants.
   always_comb begin
-    lane_taken = '0;
-    for (int unsigned port = 0; port < NumLanePorts; port++) begin
-      lane_taken |= lane_valid[port] ? lane_sub[port] : '0;
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      lane_block[PortWrite][slice] = 1'b0;
+      lane_block[PortA][slice] = (lane_req_sub[PortA][slice] & lane_wanted[PortWrite]) != '0;
+      lane_block[PortB][slice] = (lane_req_sub[PortB][slice]
+                                  & (lane_wanted[PortWrite] | lane_wanted[PortA])) != '0;
     end
   end
 
-  assign lane_wr_grant_o = lane_ok[PortWrite] ? lane_pick[PortWrite] : '0;
-  assign lane_rd_grant_o = {
-    lane_ok[PortB] ? lane_pick[PortB] : '0, lane_ok[PortA] ? lane_pick[PortA] : '0
-  };
+  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_grant
+    assign lane_grant[port] = lane_pick[port] & ~lane_block[port];
+    assign lane_ok[port] = (lane_grant[port] != '0);
+  end
+
+  // sub-banks held by granted lane accesses
+  sub_mask_t lane_taken;
+
+  always_comb begin
+    lane_taken = '0;
+    for (int unsigned port = 0; port < NumLanePorts; port++) begin
+      lane_taken |= lane_ok[port] ? lane_sub[port] : '0;
+    end
+  end
+
+  assign lane_wr_grant_o = lane_grant[PortWrite];
+  assign lane_rd_grant_o = {lane_grant[PortB], lane_grant[PortA]};
 
   // fills after the lanes
   logic fill_head_valid;

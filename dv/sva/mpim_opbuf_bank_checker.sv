@@ -6,13 +6,18 @@ module mpim_opbuf_bank_checker
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank),
   localparam int unsigned NumLaneReads = 2 * NumLaneSlices,
   localparam int unsigned NumSubBanks = 4,
-  localparam int unsigned NumLanePorts = 3
+  localparam int unsigned NumLanePorts = 3,
+  localparam int unsigned PortWrite = 0,
+  localparam int unsigned PortA = 1,
+  localparam int unsigned PortB = 2
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   input logic      [ NumLanePorts-1:0]                  lane_ok,
   input logic      [ NumLanePorts-1:0][NumSubBanks-1:0] lane_sub,
+  input logic      [ NumLanePorts-1:0][NumSubBanks-1:0] lane_wanted,
+  input logic      [ NumLanePorts-1:0][NumLaneSlices-1:0] lane_pick,
   input logic                                           fill_ok,
   input logic                                           fill_valid,
   input logic      [  NumSubBanks-1:0]                  fill_sub,
@@ -76,18 +81,18 @@ module mpim_opbuf_bank_checker
     else $error("writeback read %0d names a slot allocated for operand b", port);
   end
 
-  // the taken set from the lane requests equals the one from the lane grants
-  logic [NumSubBanks-1:0] granted_subs;
+  // a lane read never takes a sub-bank that a higher-priority lane request names
+  assert property (lane_ok[PortA] |-> (lane_sub[PortA] & lane_wanted[PortWrite]) == '0)
+  else $error("lane a read took a sub-bank wanted by a result write");
 
-  always_comb begin
-    granted_subs = '0;
-    for (int unsigned port = 0; port < NumLanePorts; port++) begin
-      granted_subs |= lane_ok[port] ? lane_sub[port] : '0;
-    end
+  assert property (lane_ok[PortB]
+                   |-> (lane_sub[PortB] & (lane_wanted[PortWrite] | lane_wanted[PortA])) == '0)
+  else $error("lane b read took a sub-bank wanted by a result write or an a read");
+
+  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_pick
+    assert property ($onehot0(lane_pick[port]))
+    else $error("lane port %0d picked more than one requester", port);
   end
-
-  assert property (lane_taken == granted_subs)
-  else $error("sub-banks taken by lane requests differ from those granted");
 
   // lanes, then fills, then writeback reads
   assert property (fill_valid && ((fill_sub & lane_taken) == '0) |-> fill_ok)
