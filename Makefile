@@ -94,8 +94,8 @@ test-model:
 	  dv/model/mpim_model_selftest.c -lm -o $(BUILD_DIR)/model/mpim_model_selftest
 	$(BUILD_DIR)/model/mpim_model_selftest
 
-# synthesis and timing at the slow corner, unit by unit, then each build from
-# the unit netlists joined; needs FLOW_HOME (the OpenROAD flow) and runs outside CI
+# synthesis and timing at the slow corner, unit by unit, then both builds from
+# the unit timing models; needs FLOW_HOME (the OpenROAD flow) and runs outside CI
 SYNTH_UNITS := mpim_vault_port mpim_sequencer mpim_regs mpim_writeback mpim_host_port
 SYNTH_FETCH_PARTS := mpim_fetch_walker
 SYNTH_LANES_PARTS := mpim_lanes_fma
@@ -112,23 +112,23 @@ SYNTH_INTMOVE := mpim_sequencer mpim_regs mpim_lanes
 synth: synth-mpim_full synth-mpim_intmove
 
 synth-mpim_full: $(addprefix synth-,$(SYNTH_ALL))
-	MPIM_JOIN=1 MPIM_UNITS="$(SYNTH_ALL)" bash syn/run.sh mpim_full
+	MPIM_UNITS="$(SYNTH_ALL)" bash syn/run.sh mpim_full
 
 synth-mpim_intmove: $(addprefix synth-,$(SYNTH_SHARED)) $(addprefix synth-intmove-,$(SYNTH_INTMOVE))
-	MPIM_JOIN=1 MPIM_UNITS="$(SYNTH_SHARED) $(addprefix intmove/,$(SYNTH_INTMOVE))" \
+	MPIM_UNITS="$(SYNTH_SHARED) $(addprefix intmove/,$(SYNTH_INTMOVE))" \
 	  bash syn/run.sh mpim_intmove
 
 synth-intmove-%:
 	MPIM_VARIANT=intmove MPIM_PARAMS="FpEnable=0" bash syn/run.sh $*
 
 synth-mpim_lanes: $(addprefix synth-,$(SYNTH_LANES_PARTS))
-	MPIM_JOIN=1 MPIM_UNITS="$(SYNTH_LANES_PARTS)" bash syn/run.sh mpim_lanes
+	MPIM_UNITS="$(SYNTH_LANES_PARTS)" bash syn/run.sh mpim_lanes
 
 synth-mpim_fetch: $(addprefix synth-,$(SYNTH_FETCH_PARTS))
-	MPIM_JOIN=1 MPIM_UNITS="$(SYNTH_FETCH_PARTS)" bash syn/run.sh mpim_fetch
+	MPIM_UNITS="$(SYNTH_FETCH_PARTS)" bash syn/run.sh mpim_fetch
 
 synth-mpim_opbuf: $(addprefix synth-,$(SYNTH_OPBUF_PARTS))
-	MPIM_JOIN=1 MPIM_UNITS="$(SYNTH_OPBUF_PARTS)" bash syn/run.sh mpim_opbuf
+	MPIM_UNITS="$(SYNTH_OPBUF_PARTS)" bash syn/run.sh mpim_opbuf
 
 synth-%:
 	bash syn/run.sh $*

@@ -2,9 +2,8 @@
 # usage: syn/run.sh <module> [file list], for example syn/run.sh mpim_lanes
 # MPIM_PARAMS="NumPorts=4" overrides top parameters, MPIM_VARIANT=intmove puts the
 # results under build/synth/intmove, MPIM_UNITS="mpim_fetch intmove/mpim_lanes ..."
-# takes those units from their own earlier runs, MPIM_JOIN=1 times the top level
-# with the unit netlists instead of their timing models, MPIM_ABC_FAST=1 maps in
-# one abc pass, MPIM_TIME_ONLY=1 times the netlist of the last run again
+# takes those units from their own earlier runs, MPIM_ABC_FAST=1 maps in one abc
+# pass, MPIM_TIME_ONLY=1 times the netlist of the last run again
 set -euo pipefail
 
 top=${1:?module name}
@@ -39,7 +38,6 @@ for unit in ${MPIM_UNITS:-}; do
 done
 export MPIM_PARAMS=${MPIM_PARAMS:-}
 export MPIM_ABC_FAST=${MPIM_ABC_FAST:-}
-export MPIM_JOIN=${MPIM_JOIN:-}
 
 export MPIM_SDC=syn/mpim.sdc
 export MPIM_PERIOD=$(awk '$1 == "set" && $2 == "clock_period" {print $3}' syn/mpim.sdc)

@@ -8,16 +8,10 @@ foreach lib $::env(MPIM_LIBS) {
   read_liberty $lib
 }
 
-# Units from earlier runs come in either as their netlists, so that paths
-# between units are timed through both sides, or as the timing models written
-# below, which keeps a large top level within memory.
-set join [expr {$::env(MPIM_JOIN) ne ""}]
+# units from earlier runs come in as the timing models written below, which
+# keeps the top level small enough to time in one run
 foreach netlist $::env(MPIM_UNIT_NETLISTS) {
-  if {$join} {
-    read_verilog $netlist
-  } else {
-    read_liberty [file dirname $netlist]/model.lib
-  }
+  read_liberty [file dirname $netlist]/model.lib
 }
 read_verilog $out_dir/netlist.v
 link_design $top
