@@ -1,0 +1,75 @@
+Synthesis and timing
+====================
+
+Every unit is synthesized on its own with Yosys (``read_slang``) into the
+ASAP7 RVT cells and timed with OpenSTA at the slow corner (SS) at 1,739 ps.
+The RAM macros are ``fakeram7_64x256``. The constraints are in
+``syn/mpim.sdc``. At a unit's ports, 30% of the period is taken by the
+driving unit and 30% by the receiving one, so an input-to-register or
+register-to-output path has 70% of the period and a path from an input
+straight to an output has 40%. The reset is left untimed before placement.
+
+A unit that is built from parts (``mpim_fetch_walker`` in ``mpim_fetch``,
+``mpim_lanes_fma`` in ``mpim_lanes``, ``mpim_opbuf_bank`` in
+``mpim_opbuf``) takes each part as a black box and times it through the
+part's timing model. A timing model is written by OpenSTA
+(``write_timing_model``) for every run. It carries the setup and hold
+constraints of every input, the clock-to-output delay of every output and
+every input-to-output delay, each as a table over slew and load, so a path
+that crosses from one unit into another is timed through both sides. The
+two builds (``mpim_full`` and ``mpim_intmove``) are synthesized in the same
+way, with every unit as a black box and timed through its model. Paths
+inside a unit are timed in that unit's own run.
+
+The integer-and-move build runs ``mpim_sequencer``, ``mpim_regs`` and
+``mpim_lanes`` again with ``FpEnable = 0`` and takes every other unit from
+the runs of the full build. Its results are under ``build/synth/intmove``.
+
+Each run leaves, under ``build/synth/<unit>``, the netlist, the timing
+model, a summary of the worst paths per group (``timing.txt``), the full
+reports of the worst setup and hold paths, the design-rule violators, and
+the time and peak memory of the synthesis and of the timing run.
+
+=========================== ==================================================
+Make target                 Runs
+=========================== ==================================================
+``make synth-<unit>``       one unit, and the parts it is built from
+``make synth-mpim_full``    every unit of the full build, then the block
+``make synth-mpim_intmove`` the units of the integer-and-move build, then the
+                            block
+``make synth``              both builds
+=========================== ==================================================
+
+Results
+-------
+
+Slack is the worst setup slack in ps, and the cell count of a unit built
+from parts includes the parts. A unit marked "one of 32" is instantiated
+once per port.
+
+======================= ========= ======== ========================================
+Unit                    Cells     Slack    Worst path
+======================= ========= ======== ========================================
+``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
+(one of 32)                                (input to output)
+``mpim_regs``           38,216    +548.3   APB address into the region table
+``mpim_fetch_walker``   26,479    +134.3   entry run flag to the walker's tag
+(one of 32)                                claim (input to output)
+``mpim_opbuf_bank``     55,798    +40.3    lane result-write request to a
+(one of 32)                                writeback read grant (input to output)
+``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
+(one of 32)                                low-half datapath
+``mpim_lanes``          2,007,208          netlist only, see below
+======================= ========= ======== ========================================
+
+In ``mpim_opbuf_bank`` the lane read grants have at least +251.9 ps and the
+result-write grants +380.6 ps.
+
+The following runs have not been completed: ``mpim_sequencer``,
+``mpim_host_port``, ``mpim_fetch``, ``mpim_writeback``, ``mpim_opbuf``, the
+timing of ``mpim_lanes``, the three units of the integer-and-move build and
+both blocks. They were started on a machine shared with other jobs, where
+memory was exhausted and the load was about five times the core count, and
+were stopped unfinished. The timing of ``mpim_lanes`` reads 2.0 million
+cells, and OpenSTA takes about 4 kB per cell in these runs, so it needs about
+8 GB on its own.
