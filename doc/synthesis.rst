@@ -60,14 +60,22 @@ Unit                    Cells     Slack    Worst path
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
 ``mpim_lanes``          2,007,208          netlist only, see below
+``mpim_opbuf``          2,468,328 -491.4   a lane read request through a bank to
+                                           a writeback read ready (input to
+                                           output)
 ======================= ========= ======== ========================================
 
 In ``mpim_opbuf_bank`` the lane read grants have at least +251.9 ps and the
-result-write grants +380.6 ps.
+result-write grants +380.6 ps. In the whole buffer the input-to-output
+paths fail. The writeback read ready waits for the lane requests of the
+bank, and every lane request is decoded in all 32 banks and its ready is
+collected from all of them. The lane request fields also reach the 32 banks
+unbuffered in this netlist (-74.8 ps with no logic), which a placed design
+would buffer. The register-to-register paths have +542.6 ps.
 
 The following runs have not been completed: ``mpim_sequencer``,
-``mpim_host_port``, ``mpim_fetch``, ``mpim_writeback``, ``mpim_opbuf``, the
-timing of ``mpim_lanes``, the three units of the integer-and-move build and
+``mpim_host_port``, ``mpim_fetch``, ``mpim_writeback``, the timing of
+``mpim_lanes``, the three units of the integer-and-move build and
 both blocks. They were started on a machine shared with other jobs, where
 memory was exhausted and the load was about five times the core count, and
 were stopped unfinished. The timing of ``mpim_lanes`` reads 2.0 million
