@@ -7,7 +7,7 @@ module tb_mpim_sequencer;
 
   localparam int unsigned IdxW = $clog2(QueueDepth);
   localparam int unsigned PtrW = IdxW + 1;
-  localparam int unsigned NumGroups = 14;
+  localparam int unsigned NumGroups = 15;
   localparam int unsigned PhaseTimeout = 200000;
 
   typedef enum int {
@@ -24,7 +24,8 @@ module tb_mpim_sequencer;
     CheckEvents,
     CheckProgress,
     CheckSrcWait,
-    CheckFlush
+    CheckFlush,
+    CheckSrcProducer
   } check_e;
 
   string group_name[NumGroups] = '{
@@ -41,7 +42,8 @@ module tb_mpim_sequencer;
       "events",
       "progress",
       "source wait",
-      "flush"
+      "flush",
+      "src producer"
   };
   int passed[NumGroups];
   int failed[NumGroups];
@@ -96,6 +98,7 @@ module tb_mpim_sequencer;
   logic [NumPorts-1:0] rec_done_valid;
   record_rsp_t [NumPorts-1:0] rec_done;
   logic [QueueDepth-1:0] src_wait;
+  src_producer_t [QueueDepth-1:0][1:0] src_producer;
   logic flush_valid;
   cmd_idx_t flush_cmd;
   cmd_ptr_t lanes_done_ptr;
@@ -144,6 +147,7 @@ module tb_mpim_sequencer;
       .vp_seq_rec_done_valid_i(rec_done_valid),
       .vp_seq_rec_done_i(rec_done),
       .seq_src_wait_o(src_wait),
+      .seq_src_producer_o(src_producer),
       .seq_opbuf_flush_valid_o(flush_valid),
       .seq_opbuf_flush_cmd_o(flush_cmd),
       .lanes_seq_done_ptr_i(lanes_done_ptr),
@@ -557,21 +561,115 @@ module tb_mpim_sequencer;
         && second_start <= first_start + first_sectors - 1;
   endfunction
 
-  // does the destination of older reach a source of younger
-  function automatic bit writer_overlaps(descriptor_t older, descriptor_t younger);
-    int older_sectors;
-    int younger_sectors;
-    older_sectors = sector_count(older);
-    younger_sectors = sector_count(younger);
-    for (int o = 0; o < 2; o++) begin
-      if (uses(younger, operand_e'(o)) && ranges_meet(
-              older.dst_addr, older_sectors, operand_addr(younger, operand_e'(o)), younger_sectors
-          )) begin
-        return 1'b1;
+  // sole producers and wait columns, fixed when an entry enters the table
+  localparam int unsigned HistoryDepth = 2;
+
+  logic [QueueDepth-1:0] history_complete[HistoryDepth];
+  logic [QueueDepth-1:0] history_run[HistoryDepth];
+  int history_head[HistoryDepth];
+  bit producer_expected[QueueDepth][2];
+  bit producer_cleared[QueueDepth][2];
+  src_producer_t producer_fields[QueueDepth][2];
+  logic [QueueDepth-1:0] wait_columns[QueueDepth];
+  int count_producers;
+  int count_producer_clears;
+  int count_multiple_writers;
+
+  task automatic sample_history();
+    int slot;
+    slot = cycle % HistoryDepth;
+    history_complete[slot] = data_complete;
+    for (int e = 0; e < QueueDepth; e++) begin
+      history_run[slot][e] = cmd_table[e].run;
+    end
+    history_head[slot] = int'(head_ptr);
+  endtask
+
+  function automatic src_producer_t producer_of(descriptor_t producer, descriptor_t reader,
+                                                operand_e source, int entry);
+    src_producer_t fields;
+    longint source_sector;
+    longint dst_sector;
+    longint a_sector;
+    source_sector = longint'(operand_addr(reader, source) >> 8);
+    dst_sector = longint'(producer.dst_addr >> 8);
+    a_sector = longint'(producer.src_a_addr >> 8);
+    fields.valid = 1'b1;
+    fields.entry = cmd_idx_t'(entry);
+    fields.offset = (SectorIdxW + 2)'(source_sector - dst_sector);
+    fields.sectors = SectorCntW'(sector_count(producer));
+    fields.whole = SectorCntW'(int'(producer.length) / 256);
+    fields.fill = (producer.opcode == OpFill);
+    fields.home = fields.fill || ((a_sector - dst_sector) % NumPorts == 0);
+    return fields;
+  endfunction
+
+  // A writer that is data-complete in the cycle before the reader is first seen never holds
+  // it, so it is not counted either. The reader's hits are its older entries as they are in
+  // that cycle, sampled after the inputs of the cycle were driven.
+  task automatic snapshot_entry(int e, int ptr);
+    int slot;
+    int head_then;
+    int older_count;
+    descriptor_t reader;
+    reader = commands[entry_seq[e]].desc;
+    slot = (cycle - 1) % HistoryDepth;
+    head_then = history_head[slot];
+    older_count = ptr_dist(head_then, ptr);
+    wait_columns[e] = '0;
+    for (int s = 0; s < 2; s++) begin
+      logic [QueueDepth-1:0] columns;
+      int hits;
+      int only;
+      bit only_runs;
+      producer_expected[e][s] = 1'b0;
+      producer_cleared[e][s] = 1'b0;
+      producer_fields[e][s] = '0;
+      if (!uses(reader, operand_e'(s))) continue;
+      columns = '0;
+      hits = 0;
+      only = 0;
+      only_runs = 1'b0;
+      for (int k = 0; k < older_count; k++) begin
+        int older;
+        descriptor_t writer;
+        older = (head_then + k) % QueueDepth;
+        writer = commands[entry_seq[older]].desc;
+        if (history_complete[slot][older] || !ranges_meet(
+                writer.dst_addr,
+                sector_count(writer),
+                operand_addr(reader, operand_e'(s)),
+                sector_count(reader)
+            )) begin
+          continue;
+        end
+        columns[older] = 1'b1;
+        hits++;
+        only = older;
+        only_runs = history_run[slot][older];
+      end
+      if (hits == 1 && only_runs) begin
+        producer_expected[e][s] = 1'b1;
+        producer_fields[e][s] = producer_of(
+            commands[entry_seq[only]].desc, reader, operand_e'(s), only
+        );
+        count_producers++;
+      end else begin
+        wait_columns[e] |= columns;
+        if (hits > 1) count_multiple_writers++;
       end
     end
-    return 1'b0;
-  endfunction
+  endtask
+
+  task automatic clear_producers(int e, logic [QueueDepth-1:0] complete);
+    for (int s = 0; s < 2; s++) begin
+      if (producer_expected[e][s] && !producer_cleared[e][s]
+          && complete[producer_fields[e][s].entry]) begin
+        producer_cleared[e][s] = 1'b1;
+        count_producer_clears++;
+      end
+    end
+  endtask
 
   function automatic bit lanes_passed(int head, int e);
     int lanes_dist;
@@ -608,6 +706,7 @@ module tb_mpim_sequencer;
       write_err[e] = '0;
       flushed[e] = 1'b0;
       fetch_err_at[e] = -1;
+      snapshot_entry(e, tb_tail);
       if (!cmd_table[e].run || cmd_table[e].len == 0) begin
         fetch_done_at[e] = cycle + rand_range(0, 3);
       end else begin
@@ -664,22 +763,31 @@ module tb_mpim_sequencer;
       flushed[e] = 1'b1;
     end
 
-    // source waits against the model ranges of older commands that are not data-complete
+    // A wait column falls in the cycle its writer is data-complete, and a producer record one
+    // cycle later, because the record is a flop cleared while the producer is data-complete.
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (!entry_new[e]) continue;
+      wait_columns[e] &= ~data_complete;
+      clear_producers(e, history_complete[(cycle-1)%HistoryDepth]);
+    end
     for (int e = 0; e < QueueDepth; e++) begin
       bit expected;
-      int age;
       if (!entry_new[e] || !cmd_table[e].run) continue;
-      age = (e - head_now) & (QueueDepth - 1);
-      expected = host_wait[e];
-      for (int k = 0; k < age; k++) begin
-        int older;
-        older = (head_now + k) % QueueDepth;
-        if (entry_new[older] && !data_complete[older] && writer_overlaps(
-                commands[entry_seq[older]].desc, commands[entry_seq[e]].desc
-            )) begin
-          expected = 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        src_producer_t seen;
+        bit live;
+        seen = src_producer[e][s];
+        live = producer_expected[e][s] && !producer_cleared[e][s];
+        check(CheckSrcProducer, seen.valid == live, $sformatf(
+              "seq %0d source %0d producer valid %0b, expected %0b",
+              entry_seq[e], s, seen.valid, live));
+        if (live) begin
+          check(CheckSrcProducer, seen == producer_fields[e][s], $sformatf(
+                "seq %0d source %0d producer %p, expected %p",
+                entry_seq[e], s, seen, producer_fields[e][s]));
         end
       end
+      expected = host_wait[e] || (wait_columns[e] != '0);
       check(CheckSrcWait, src_wait[e] == expected, $sformatf(
             "seq %0d source wait %0b, expected %0b", entry_seq[e], src_wait[e], expected));
       if (src_wait[e]) count_src_wait_cycles++;
@@ -953,6 +1061,8 @@ module tb_mpim_sequencer;
   always @(negedge clk) begin
     if (env_active) begin
       step();
+      #1;
+      sample_history();
     end
   end
 
@@ -1191,6 +1301,8 @@ module tb_mpim_sequencer;
     $display("slot flushes %0d, drained records %0d", count_flushes, count_drains);
     $display("host waits %0d, cycles with a source wait %0d, of them on an older writer %0d",
              count_host_waits, count_src_wait_cycles, count_src_wait_entries);
+    $display("sources with a sole producer %0d, cleared %0d, with several writers %0d",
+             count_producers, count_producer_clears, count_multiple_writers);
     for (int g = 0; g < NumGroups; g++) begin
       $display("%-14s %0d passed, %0d failed", group_name[g], passed[g], failed[g]);
     end
