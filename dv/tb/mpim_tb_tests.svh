@@ -842,3 +842,5 @@ task automatic run_test();
   if (!test_found) tb_error($sformatf("unknown test %s", test_name));
   else wait (test_done);
 endtask
+
+`include "mpim_tb_tests_link.svh"
