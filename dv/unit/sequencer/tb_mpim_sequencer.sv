@@ -574,6 +574,8 @@ module tb_mpim_sequencer;
   int count_producers;
   int count_producer_clears;
   int count_multiple_writers;
+  int count_stopped_writers;
+  int count_entering_completions;
 
   task automatic sample_history();
     int slot;
@@ -635,12 +637,16 @@ module tb_mpim_sequencer;
         descriptor_t writer;
         older = (head_then + k) % QueueDepth;
         writer = commands[entry_seq[older]].desc;
-        if (history_complete[slot][older] || !ranges_meet(
+        if (!ranges_meet(
                 writer.dst_addr,
                 sector_count(writer),
                 operand_addr(reader, operand_e'(s)),
                 sector_count(reader)
             )) begin
+          continue;
+        end
+        if (history_complete[slot][older]) begin
+          if (!history_complete[cycle%HistoryDepth][older]) count_entering_completions++;
           continue;
         end
         columns[older] = 1'b1;
@@ -657,9 +663,22 @@ module tb_mpim_sequencer;
       end else begin
         wait_columns[e] |= columns;
         if (hits > 1) count_multiple_writers++;
+        else if (hits == 1) count_stopped_writers++;
       end
     end
   endtask
+
+  function automatic string producer_text(src_producer_t fields);
+    return $sformatf(
+        "entry %0d offset %0d sectors %0d whole %0d home %0b fill %0b",
+        fields.entry,
+        $signed(fields.offset),
+        fields.sectors,
+        fields.whole,
+        fields.home,
+        fields.fill
+    );
+  endfunction
 
   task automatic clear_producers(int e, logic [QueueDepth-1:0] complete);
     for (int s = 0; s < 2; s++) begin
@@ -780,11 +799,19 @@ module tb_mpim_sequencer;
         live = producer_expected[e][s] && !producer_cleared[e][s];
         check(CheckSrcProducer, seen.valid == live, $sformatf(
               "seq %0d source %0d producer valid %0b, expected %0b",
-              entry_seq[e], s, seen.valid, live));
+              entry_seq[e],
+              s,
+              seen.valid,
+              live
+              ));
         if (live) begin
           check(CheckSrcProducer, seen == producer_fields[e][s], $sformatf(
-                "seq %0d source %0d producer %p, expected %p",
-                entry_seq[e], s, seen, producer_fields[e][s]));
+                "seq %0d source %0d producer %s, expected %s",
+                entry_seq[e],
+                s,
+                producer_text(seen),
+                producer_text(producer_fields[e][s])
+                ));
         end
       end
       expected = host_wait[e] || (wait_columns[e] != '0);
@@ -1303,6 +1330,8 @@ module tb_mpim_sequencer;
              count_host_waits, count_src_wait_cycles, count_src_wait_entries);
     $display("sources with a sole producer %0d, cleared %0d, with several writers %0d",
              count_producers, count_producer_clears, count_multiple_writers);
+    $display("sources with a sole stopped writer %0d, writers completing as the reader enters %0d",
+             count_stopped_writers, count_entering_completions);
     for (int g = 0; g < NumGroups; g++) begin
       $display("%-14s %0d passed, %0d failed", group_name[g], passed[g], failed[g]);
     end
