@@ -607,8 +607,9 @@ module tb_mpim_sequencer;
   endfunction
 
   // A writer that is data-complete in the cycle before the reader is first seen never holds
-  // it, so it is not counted either. The reader's hits are its older entries as they are in
-  // that cycle, sampled after the inputs of the cycle were driven.
+  // it, but it still counts as a writer, so a live older writer is no sole producer then. The
+  // reader's hits are its older entries as they are in that cycle, sampled after the inputs of
+  // the cycle were driven.
   task automatic snapshot_entry(int e, int ptr);
     int slot;
     int head_then;
@@ -645,13 +646,14 @@ module tb_mpim_sequencer;
             )) begin
           continue;
         end
+        hits++;
+        only = older;
         if (history_complete[slot][older]) begin
           if (!history_complete[cycle%HistoryDepth][older]) count_entering_completions++;
+          only_runs = 1'b0;
           continue;
         end
         columns[older] = 1'b1;
-        hits++;
-        only = older;
         only_runs = history_run[slot][older];
       end
       if (hits == 1 && only_runs) begin
