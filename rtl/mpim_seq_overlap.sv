@@ -128,10 +128,11 @@ module mpim_seq_overlap
     end
   end
 
-  // A source met by exactly one entry, running and not data-complete, records it as its
-  // producer and decides per sector in the fetch. Any other overlap waits on whole ranges as a
-  // row of the wait mask. Data-complete entries count too: a younger writer that is already
-  // data-complete holds a newer version than a live older one.
+  // A source met by exactly one running entry that is not data-complete, and by no other
+  // entry that writes or is still pending, records it as its producer and decides per sector
+  // in the fetch. Any other overlap waits on whole ranges as a row of the wait mask. Running
+  // entries that are data-complete count as writers, because a younger one holds a newer
+  // version than a live older one.
   logic [QueueDepth-1:0] mask_row;
   src_producer_t [NumSources-1:0] enter_producer;
 
@@ -142,9 +143,9 @@ module mpim_seq_overlap
       logic [QueueDepth-1:0] meets;
       logic sole;
       producer_info_t info;
-      writers = hit_q[source] & visible_i;
-      meets = writers & ~complete_i;
-      sole = one_hot(writers) && ((meets & run_i) != '0);
+      writers = hit_q[source] & visible_i & run_i;
+      meets = hit_q[source] & visible_i & ~complete_i;
+      sole = one_hot(writers) && (meets == writers);
       info = '0;
       enter_producer[source].entry = '0;
       for (int entry = 0; entry < QueueDepth; entry++) begin

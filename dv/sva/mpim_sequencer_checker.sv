@@ -124,8 +124,8 @@ module mpim_sequencer_checker
 
   // An older writer that meets a source either sets the range wait, or is the sole writer of
   // that source and is recorded as its producer, so that the fetch decides per sector.
-  // A recorded producer is also the only older writer still in the queue, data-complete or
-  // not, so no younger version of the source can be skipped by a link.
+  // A recorded producer is also the only older running writer still in the queue,
+  // data-complete or not, so no younger version of the source can be skipped by a link.
   logic [QueueDepth-1:0][1:0][QueueDepth-1:0] writer_meets;
   logic [QueueDepth-1:0][1:0][QueueDepth-1:0] writer_any;
 
@@ -157,8 +157,8 @@ module mpim_sequencer_checker
                     == (QueueDepth'(1) << seq_src_producer_o[entry][source].entry[IdxW-1:0]))));
 
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        visible_q[entry] && seq_src_producer_o[entry][source].valid
-        |-> writer_any[entry][source]
+        visible_q[entry] && run_q[entry] && seq_src_producer_o[entry][source].valid
+        |-> (writer_any[entry][source] & run_q)
             == (QueueDepth'(1) << seq_src_producer_o[entry][source].entry[IdxW-1:0]));
     end
   end

@@ -607,7 +607,8 @@ module tb_mpim_sequencer;
   endfunction
 
   // A writer that is data-complete in the cycle before the reader is first seen never holds
-  // it, but it still counts as a writer, so a live older writer is no sole producer then. The
+  // it, but if it runs it still counts as a writer, so a live older writer is no sole producer
+  // then. An entry that stopped and is data-complete wrote nothing and is left out. The
   // reader's hits are its older entries as they are in that cycle, sampled after the inputs of
   // the cycle were driven.
   task automatic snapshot_entry(int e, int ptr);
@@ -646,13 +647,16 @@ module tb_mpim_sequencer;
             )) begin
           continue;
         end
-        hits++;
-        only = older;
         if (history_complete[slot][older]) begin
           if (!history_complete[cycle%HistoryDepth][older]) count_entering_completions++;
+          if (!history_run[slot][older]) continue;
+          hits++;
+          only = older;
           only_runs = 1'b0;
           continue;
         end
+        hits++;
+        only = older;
         columns[older] = 1'b1;
         only_runs = history_run[slot][older];
       end
