@@ -501,10 +501,31 @@ module mpim_fetch_walker
   assign key_valid = alloc_valid_q || cur_valid_q || pick_valid_q;
   assign walker_key_o = {!key_valid, entry_t'(key_entry - fetch_head_index_i), key_entry};
 
-  // sector reads
+  // sector reads. A read whose tag was taken before ENGINE_READ_TAGS was lowered is first
+  // presented only once fewer reads than the new limit are out, so that lowering the limit
+  // bounds the reads at the vault from then on. A read already presented stays.
   engine_rreq_t ar_request;
+  logic ar_queued;
+  logic ar_open;
+  logic ar_fire;
+  logic ar_shown_q;
+  tag_count_t ar_out_q;
+  logic read_done;
 
   assign ar_request = '{tag: engine_tag_t'(alloc_side_q.tag), sector: alloc_side_q.addr};
+  assign ar_open = ar_shown_q || (ar_out_q < fetch_tag_limit_i);
+  assign fetch_vp_ar_valid_o = ar_queued && ar_open;
+  assign ar_fire = fetch_vp_ar_valid_o && vp_fetch_ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_shown_q <= 1'b0;
+      ar_out_q   <= '0;
+    end else begin
+      ar_shown_q <= fetch_vp_ar_valid_o && !vp_fetch_ar_ready_i;
+      ar_out_q   <= ar_out_q + tag_count_t'(ar_fire) - tag_count_t'(read_done);
+    end
+  end
 
   mpim_fifo #(
     .data_t(engine_rreq_t),
@@ -517,9 +538,9 @@ module mpim_fetch_walker
     /* verilator lint_off PINCONNECTEMPTY */  // space is counted before the request
     .push_ready_o(),
     /* verilator lint_on PINCONNECTEMPTY */
-    .pop_valid_o (fetch_vp_ar_valid_o),
+    .pop_valid_o (ar_queued),
     .pop_data_o  (fetch_vp_ar_o),
-    .pop_ready_i (vp_fetch_ar_ready_i),
+    .pop_ready_i (ar_fire),
     .count_o     (ar_count)
   );
 
@@ -530,7 +551,6 @@ module mpim_fetch_walker
   logic fill_free;
   tag_t skid_tag;
   tag_info_t skid_info;
-  logic read_done;
   logic read_err;
   err_key_t read_err_key;
 
