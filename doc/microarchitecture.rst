@@ -81,22 +81,38 @@ FILL, whose slot is in D's own bank.
 Fetch
 -----
 
-``mpim_fetch`` decodes every visible entry once into the fields that the
-walkers use (class, sector count, first and B operand bases, fill scalar)
-and into a per-port work mask, which is the operand's sector span rotated
-to its first port. Each port's walker keeps a todo bit per entry and picks,
-in every cycle, the oldest entry that is todo, has ``run`` set and has work
-on its port, searching from the registered head. The picked command's
-fields are selected by the registered index, and its visits (lower index
-first, A before B at one index, D for FILL) are issued one per cycle, so a
-command without work on the port, with ``run`` low or of zero length costs
-no cycle.
+``mpim_fetch`` decodes every entry once into the fields that the walkers
+use (sector count, first and B operand bases, fill scalar, source A's
+producer and the offset and count of source B's producer). The entry class
+(FILL, COPY, two vector sources, 64-bit elements) and the per-port work
+mask, which is the operand's sector span rotated to its first port, are
+registered. They load in the same cycle as the registered visibility,
+because the sequencer writes an entry in the cycle its tail passes it and
+the fields they come from do not change while the entry is visible, so a
+walker never sees a visible entry with a stale mask. The fetch checker
+asserts this.
+
+Each port's walker keeps a todo bit per entry and picks, in every cycle,
+the oldest entry that is todo, has ``run`` set and has work on its port,
+searching from the registered head. The picked command's fields are
+selected by the registered index. Operands A and B keep their places in
+the current command, and a flag chooses which one a visit reads (lower
+index first, A before B at one index, D for FILL). Visits are issued one
+per cycle, so a command without work on the port, with ``run`` low or of
+zero length costs no cycle. Only source A of a COPY is linked, so a walker
+holds the index, link range and FILL flag of source A's producer and only
+the offset and sector count of source B's producer, which are enough to
+hold a visit.
 
 A visit raises an allocation request only while the command's ``run`` is
 set and its source wait is low (FILL ignores the wait), and only after
 reserving an engine read tag and a place in the AR queue, or a place in the
 FILL job queue. A port has 32 engine tags and takes a new one only while
-fewer than ENGINE_READ_TAGS are held. The request, ``use_reserve``
+fewer than ENGINE_READ_TAGS are held. A read leaves the AR queue for the
+first time only while fewer reads than ENGINE_READ_TAGS are out at the
+vault port, so a read whose tag was taken before the limit was lowered,
+and which then waited for a slot, does not exceed the new limit. A read
+already presented is not taken back. The request, ``use_reserve``
 included, is held until accepted. If ``run`` has fallen when it is
 accepted, no read is issued, the tag is freed and the slot is left for the
 flush. ``use_reserve`` is set only when the walker's command is the oldest
@@ -107,7 +123,9 @@ Read data enters a two-beat skid buffer whose fill level drives
 fill register that holds it until ``opbuf_fetch_fill_ready``. FILL pattern
 beats use that register only when no read data waits. A read error is
 recorded only while the command's ``run`` is set, with the lowest failing
-sector index, operand A before B, in ``fetch_seq_read_err[e]``.
+sector index, operand A before B, in ``fetch_seq_read_err[e]``. A walker
+keeps one error key per entry, all ones until a read fails, and a failing
+read is compared only with the key of its own entry.
 ``fetch_seq_src_done[e]`` rises once no walker still has ``e`` to visit, no
 allocation request of ``e`` waits, and every read and fill of ``e`` has been
 accepted by the buffer.
@@ -133,7 +151,14 @@ granted slot moves to FILLING with a use count of one and records
 
 Access ports. A bank has one fill, one result-write, one lane A, one lane
 B and one writeback-read port, and a sub-bank grants one access per cycle
-in the order result write, A read, B read, fill, writeback read. Lane
+in the order result write, A read, B read, fill, writeback read. A lane
+read gives way to every sub-bank named by a result-write request of its
+bank in the same cycle, and a B read also to every sub-bank named by an A
+read request, whether or not that request is picked by its own port. The
+test then runs beside the port arbiters rather than after them, which
+keeps the grant one gate behind the pick, at the cost of a rare lost read
+cycle when two slices of one kind name the bank. Fills give way to the
+sub-banks of the granted lane accesses. Lane
 accesses come first because a lane reader that loses a cycle can only
 catch up while the lanes stall. The lane ports choose round-robin among
 the eight slices that name the bank, and each lane reader chooses among
@@ -142,8 +167,9 @@ the 32 banks' registered outputs of its kind.
 ============================ ==================================================
 Request                      Ready
 ============================ ==================================================
-lane read, result write      same cycle, when the bank port picks it and its
-                             sub-bank is free of higher-priority accesses
+lane read, result write      same cycle, when the bank port picks it and no
+                             higher-priority lane request of the bank names
+                             its sub-bank
 writeback read or lookup     same cycle, only for the requester that the bank
                              reserved in the previous cycle (round-robin among
                              the requesters valid then); a read also waits
@@ -252,11 +278,19 @@ that command is data-complete. The fetch walker chooses per sector, from a
 producer that the sequencer records at accept.
 
 The last accept stage compares each source range with the destination of
-every visible entry that is not data-complete. A source that meets exactly
-one such entry, and that entry runs, records it in
-``seq_src_producer[e][s]``. Any other overlap sets the entry's row of the
-wait mask, and ``seq_src_wait`` then holds the whole command as before.
-Host waits are also held on whole ranges.
+every visible entry, as the entries are in the cycle before the new entry
+becomes visible. A source whose only running writer among them is one
+entry that is not yet data-complete, and that meets no other pending
+entry, records that entry in ``seq_src_producer[e][s]``. A running writer
+that is already data-complete still counts, because when it is younger than
+a live writer it holds the newer version of the sector, and a link to the
+older result would copy stale data. Entries that stopped and are
+data-complete wrote nothing and are left out. Any other overlap sets the
+entry's row of the wait mask with the pending entries that meet the
+source, and ``seq_src_wait`` then holds the whole command as before. Host
+waits are also held on whole ranges. The ``valid`` bit is a register and
+falls one cycle after the producer is first data-complete, while a column
+of the wait mask falls in that cycle.
 
 ============== ==============================================================
 Field          Meaning
@@ -267,7 +301,8 @@ Field          Meaning
 ``sectors``    the producer's sector count
 ``whole``      its sector count less a partial last sector
 ``home``       the producer's result for a sector lies in that sector's bank
-               (FILL, or source A congruent to D modulo 8 KiB)
+               (FILL, or source A congruent to D modulo ``NumPorts``
+               sectors, 8 KiB at full size)
 ``fill``       the producer is a FILL, so its result is its D slot
 ============== ==============================================================
 
@@ -305,9 +340,10 @@ cycle the link is granted (``opbuf_fetch_link_ok``) only if the slot is
 allocated and still carries the producer's key, no release, flush or
 departure of its owner touches the slot in that cycle, the producer was not
 data-complete in the cycle before, the slot has fewer than seven uses, and the bank has more
-free slots than ``SlotReserve`` plus its slots that carry a link. The last
-condition is a conservative form of the link cap, because it counts every
-linked slot. A granted link adds a use, marks the slot linked and writes the
+than ``SlotReserve`` free slots, the same test as an allocation without
+``use_reserve``. A link takes no free slot, so the free slots never fall
+below the reserve through links, and the oldest command still allocating
+keeps the reserve. A granted link adds a use, marks the slot linked and writes the
 reader's map entry with a linked flag. A lookup of that entry answers with
 the producer's slot and state, and the reader's read with ``release_use``
 ends its use.
@@ -365,8 +401,11 @@ Host port
 ---------
 
 The host port is built from a read path (``mpim_host_read``), a write path
-(``mpim_host_write`` with its write hold ``mpim_host_write_hold``), the
-return buffer (``mpim_host_rbuf``) and the hazard filter
+(``mpim_host_write``, with its data buffer ``mpim_host_write_buffer``, its
+hold entries ``mpim_host_write_hold``, its W streamer
+``mpim_host_write_stream`` and its response merge ``mpim_host_write_rsp``),
+the return buffer (``mpim_host_rbuf``, with its skid buffers and return
+RAMs in ``mpim_host_rbuf_store``) and the hazard filter
 (``mpim_host_hazard``).
 
 Each read and pass-through write enters its ordering table at its
@@ -384,13 +423,25 @@ the vault port grants it in that cycle when a host read tag is free.
 A read with a wait moves to a four-entry hold table and returns to issue
 when its waits clear, so later reads that overlap nothing pass it. A write
 is accepted with its first W beat and its data goes to an eight-beat
-buffer. A write that must wait and is at most 256 B moves with its data to
-one of two hold entries once the data of earlier writes has left the
-buffer. It issues from there as soon as its waits clear, ahead of the
-write issue stage, so later writes and descriptors that overlap nothing
-pass it. Write responses keep their order per ID. A waiting write longer
-than 256 B, or one that finds both hold entries taken, stays in the write
-issue stage, and later writes and descriptors wait behind it. A read that
+buffer. A write without a wait issues its sector pieces from the write
+issue stage in address order. A write with a wait is walked there one
+piece at a time. While it is walked, the write compares of the hazard
+filter take the sector of the current piece in place of the accept head,
+and only the hits that the whole write waits for are kept. A piece without
+a hit is issued one cycle after its compare. A piece with a hit moves with
+its data to one of four hold entries once the data ahead of it has left
+the buffer, and it issues from there when its own waits clear. When the
+last piece has been issued or moved, the next write or descriptor enters
+the issue stage, so later writes and descriptors that overlap nothing held
+pass the held pieces. The write's single B is returned when every piece
+has its response, in order per ID. When all four hold entries are taken, a
+piece that must wait stays in the issue stage and later writes and
+descriptors wait behind it. Four entries hold a piece from each of four
+waiting writes, as the read hold table holds four reads, or the owed
+sectors of a 1 KiB write. Each entry is one sector of flops, so the bound
+is set by area. Later host accesses still compare against the whole range
+of a waiting write, so an access that meets only an already written piece
+waits for the whole write. A read that
 follows a descriptor still in the write path waits until that descriptor
 has been handed to the sequencer or refused.
 

@@ -24,7 +24,7 @@ const
   -- producer at accept: 0 the only overlapping older command that is not
   -- data-complete, 1 the only overlapping older command still queued, and
   -- only while it is not data-complete
-  ProducerRule: 0;
+  ProducerRule: 1;
 
 type
   port_t: 0 .. NumPorts - 1;
