@@ -376,7 +376,12 @@ command destination         younger command dest.      vault applies them in com
 
 Host accesses that overlap nothing pending are not delayed by a waiting
 host access. A later command is also not delayed by a waiting host access,
-and its own reads and writes obey the rules above for that access.
+and its own reads and writes obey the rules above for that access. A
+waiting host write holds only the sector pieces that meet a pending access
+or an owed sector, and up to four such pieces are held at a time. While
+four are held, another write piece that must wait delays the host writes
+and descriptors behind it, and the reads that follow such a descriptor,
+until a held piece issues.
 
 The following orders are free, and a test must accept either outcome:
 
@@ -418,22 +423,40 @@ command order. With the host-write condition of the link rule removed
 (case R3 of the design review), the model fails on the final image.
 
 A second Murphi model (``dv/murphi/mpim_pipe.m``) runs the fetch walkers,
-the slot table with its states and use counts, the reserve, the link cap,
-the lanes, the writeback walkers, the frontier and the record queue one
-clock cycle per rule, with vault reads returning and writes acknowledged
-in any cycle. It has two ports, three slots per bank with a reserve of
-one, a queue of two entries, three commands per run over four sectors,
-one read tag per port, COPY commands that may link to an older result and
-one-source lane operations that compute in place. It checks that slots are
-filled, computed and freed only in the states that allow it, that every
-command reads the version that arrival order gives, the final image, the
-order of records, and that the engine never stops while work is left and
-the vault owes nothing. It leaves out source B, fresh result slots for
-linked lane operations, faults, host accesses and partial sectors. At
-this size, removing either the reserve or the link cap alone still leaves
-no deadlock, because each rule covers the other, and removing the
-frontier check from the writeback fails on data. Bounded progress of the
-oldest command at larger sizes is left to the formal proof.
+the slot table with its states, use counts and link marks, the reserve,
+the link cap, the lanes, the writeback walkers and the frontier one clock
+cycle per rule, with vault reads returning and writes acknowledged in any
+cycle. It has two ports, three slots per bank with a reserve of one, a
+queue of two entries, three commands per run over four sectors, one read
+tag and two outstanding writes per port, and COPY commands and one-source
+lane operations of one or two sectors. A source whose only queued writer
+is one live older command records it as its producer, and any other live
+overlap holds the whole command. A COPY links source A only to a producer
+whose result lies in the reader's bank, with the check and the use taken
+in one step. The link is refused if the slot is released in that step, if
+the producer was data-complete in the step before, or at the link cap, and
+a refused reader waits until the producer is data-complete and then reads
+memory. A linked slot whose owner is data-complete drops its key and is
+freed when its last link use ends. The model checks slot states, that
+every use count equals its holders, that every command reads the version
+that arrival order gives, the final image, and that the engine never
+stops while work is left and the vault owes nothing.
+
+It leaves out source B, FILL, faults and flushes, host accesses, partial
+sectors, the completion ring, the use-count limit, more than one sector of
+a command per bank and the latencies of the RTL. At this size no link
+reaches the cap and no allocation reaches the reserve. With a queue of
+three (constant ``QueueDepth``) it reaches both and passes with the built
+cap, with a cap on the slots held for commands younger than the oldest one
+still allocating, and with neither cap nor reserve, so no cap is needed
+for deadlock freedom at that size: every slot of a bank is allocated and
+linked by that bank's own walker in command order. The constant
+``CapRule`` selects the cap. A scripted run (``Script = 1``, four commands)
+showed that a producer chosen among the writers that are not data-complete
+lets a COPY link to an older result after a younger writer of the sector
+completed, so the reader copied stale data. The producer rule now counts
+every queued writer (``ProducerRule = 1``), and the scripted run passes
+with it.
 
 Vault side
 ----------
@@ -445,7 +468,9 @@ Each vault port has at most 32 reads outstanding. The engine holds at
 most ENGINE_READ_TAGS of them (1 to 32, reset value ``EngineReadTags``),
 and host reads use the tags that the engine does not hold. Lowering
 ENGINE_READ_TAGS below the number of engine reads outstanding only stops
-new engine reads. With ENGINE_READ_TAGS at 32, the engine can hold all 32
+new engine reads, including reads whose tag was taken before the write and
+that have not yet been presented on AR. A read already presented on AR
+when the new value takes effect is not withdrawn. With ENGINE_READ_TAGS at 32, the engine can hold all 32
 tags of a port, host reads then wait for a tag, and the host targets below
 do not apply. Read responses of different IDs may return in
 any order and interleaved. Write responses are expected in order within an
