@@ -331,3 +331,60 @@ amendments above.
      - high
      - Owner uses and link uses are kept apart. A flushed owner takes only its own use from a linked slot, which is freed when its last link use ends.
      - ``make test-opbuf`` (producer flush with a live link), slot-table checker.
+
+Producer, buffer timing and waiting-write amendment
+---------------------------------------------------
+
+The pipeline model brought to the landed link rules, the sequencer
+testbench brought to the producer records, the whole-buffer synthesis and
+the second look at the W-gap test gave the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TB1
+     - A source took as its producer the only overlapping older command that was not data-complete. When a younger writer of the same sector had already completed, a COPY linked to the older result and copied stale data (pipeline model, scripted run of four commands).
+     - high
+     - The producer is the only running writer among the queued entries, data-complete or not, and no other pending entry may meet the source. Stopped entries that are data-complete wrote nothing and do not count.
+     - Sequencer testbench (producer records and source waits), sequencer checker (a recorded producer is the only queued running writer), ``make model`` with ``Script = 1``.
+   * - TB2
+     - After ENGINE_READ_TAGS was lowered from 32 to 4, a read whose tag had been taken before the write waited for a slot and was presented about 200 cycles later with 14 engine reads out.
+     - medium
+     - A read is presented on AR for the first time only while fewer reads than the limit are out at the port. A read already presented stays.
+     - ``lower_read_tags``.
+   * - TB3
+     - The opcode decode of every entry fed the 32 fetch walkers' work masks straight from the command table (-168.3 ps in ``make synth-mpim_fetch``).
+     - medium
+     - The entry class and the work masks are registered, in step with the registered visibility. The walker keeps only the producer fields that it uses.
+     - ``make synth-mpim_fetch``, fetch checker (registered decode equals the current decode of a visible entry).
+   * - TB4
+     - In one bank a lane read grant waited for the grant of the higher-priority lane ports (-84.7 ps in ``make synth-mpim_opbuf_bank``).
+     - medium
+     - A lane read gives way to every sub-bank that a higher-priority lane request of the bank names, picked or not.
+     - ``make synth-mpim_opbuf_bank``, ``make test-opbuf``.
+   * - TB5
+     - In the whole buffer the writeback read ready waits for the lane requests of the target bank, each lane request is decoded in all 32 banks, and the ready is collected from all of them (-491.4 ps input to output in ``make synth-mpim_opbuf``).
+     - high
+     - None yet. A registered writeback read ready, or lane requests known one cycle ahead, would remove the path.
+     - ``make synth-mpim_opbuf`` (listed).
+   * - TB6
+     - A waiting host write longer than 256 B, or a third waiting write, stayed in the write issue stage and held later writes and descriptors.
+     - medium
+     - A waiting write is walked piece by piece. Pieces without a hazard issue, and pieces with one move with their data to four hold entries.
+     - ``host_hold_pieces``.
+   * - TB7
+     - The W-gap test lost W beat slots on the merged RTL. The release of the next command reached the writeback about 12 cycles after its sectors were due, and its buffer reads started only after the release, which with reads that lose their sub-banks to fills exceeds the test's allowance.
+     - medium
+     - None landed. Reading a sector ahead of its release, with only the AW and the slot release waiting for the frontier, removed the loss at four ports, but it makes a burst's last W beat wait for a separate release read and was not run at full size.
+     - ``wgap`` (listed).
+   * - TB8
+     - CI ran the full-size testbench builds and rebuilt every mutant copy from scratch, and took 6,788 s on eight cores, close to the two-hour limit that applies on two cores.
+     - high
+     - The full-size lines run in ``make test-full``, each unit testbench runs one seed in CI, lint and elab run in parallel on six or more cores, and mutant copies keep their mutated modules as separate classes so that the compiler cache serves the rest.
+     - ``.ci/run``.
