@@ -257,6 +257,25 @@ test lasts long enough to be seen at the ports.
        from one held until the release. The waiting write must not complete
        before the release
      - ``host_wait_disjoint``
+   * - links to a producer in the reader's bank
+     - Behind an older copy whose held source read stops the release
+       frontier, a 4 KiB COPY or FILL producer is read by a COPY at offset
+       0 and at three sectors. Each whole producer sector must link and no
+       reader sector may be read from the vault. A producer with a partial
+       last sector leaves exactly that sector to be read from the vault. A
+       producer in another bank, and a lane-operation reader, read all 16
+       sectors. The image and records must match the model
+     - ``forward_link``
+   * - waiting writes held by piece
+     - A COPY owes sectors 0 to 7 of a 4 KiB page while its first source
+       sector is held at the vault. Three writes wait (1 KiB over sectors 6
+       to 9, 64 B on sector 1 and 128 B on sector 2). A later write that
+       overlaps nothing, a read and a descriptor must finish while the hold
+       is on, sectors 8 and 9 must reach the vault early and sectors 6 and
+       7 must not, no waiting write may return B early, and the later
+       command must read its source early. After the release the page is
+       read back, and the image and records must match the model
+     - ``host_hold_pieces``
 
 Random tests
 ------------
@@ -453,15 +472,16 @@ each step are printed with the total.
      - mutants
 
 Every four-port line of the test list is in the ``ci`` tier except
-``lower_read_tags`` on ``intmove4``, a known issue. Of the 95 full-size
-lines, ``make test`` keeps 13 on ``full``: the target tests, which are
-specified at 32 ports and 32 commands, one random mix, one link case,
-``passthrough`` and ``wgap``. The other 82 run only in ``make test-full``,
-so CI builds ``full`` but not ``intmove`` at full size, and the ``intmove``
-build is checked at full size by lint and elab only. Three corner cases
-(a destination overlapping a source, a vault error on a forwarded sector
-and a host write before the fetch) have full-size lines only and are not
-run in CI.
+``lower_read_tags`` on ``intmove4``. The full-size lines, the target
+measurements among them, run only in ``make test-full``, because a
+full-size testbench build takes about ten minutes of CPU time and the
+target tests run for long at full size, which CI cannot afford on two
+cores. CI checks the shipped sizes by lint and elab, and the targets and
+the full-size figures of the README come from ``make test-full``. Three
+corner cases (a destination overlapping a source, a vault error on a
+forwarded sector and a host write before the fetch) have full-size lines
+only and are not run in CI. ``make test`` runs one seed of each unit
+testbench, and ``make test-full`` all of their seeds.
 
 Mutants
 ~~~~~~~
