@@ -455,8 +455,10 @@ linked by that bank's own walker in command order. The constant
 showed that a producer chosen among the writers that are not data-complete
 lets a COPY link to an older result after a younger writer of the sector
 completed, so the reader copied stale data. The producer rule now counts
-every queued writer (``ProducerRule = 1``), and the scripted run passes
-with it.
+every queued writer (``ProducerRule = 1``). The scripted run then finds no
+data error, and its one reported error is the cover of a linked slot that
+outlives its owner, which that script no longer reaches. The default run
+explores 2,850,420 states with no error.
 
 Vault side
 ----------
