@@ -29,6 +29,7 @@ module mpim_seq_overlap
     input sector_addr_t [QueueDepth-1:0] table_dst_i,
     input logic         [QueueDepth-1:0] visible_i,
     input logic         [QueueDepth-1:0] run_i,
+    input logic         [QueueDepth-1:0] ran_i,
     input logic         [QueueDepth-1:0] complete_i,
     input logic         [QueueDepth-1:0] host_wait_i,
 
@@ -132,7 +133,8 @@ module mpim_seq_overlap
   // entry that writes or is still pending, records it as its producer and decides per sector
   // in the fetch. Any other overlap waits on whole ranges as a row of the wait mask. Running
   // entries that are data-complete count as writers, because a younger one holds a newer
-  // version than a live older one.
+  // version than a live older one. A zero-length entry writes nothing, and its range is not
+  // meaningful, so ran_i leaves it out.
   logic [QueueDepth-1:0] mask_row;
   src_producer_t [NumSources-1:0] enter_producer;
 
@@ -143,7 +145,7 @@ module mpim_seq_overlap
       logic [QueueDepth-1:0] meets;
       logic sole;
       producer_info_t info;
-      writers = hit_q[source] & visible_i & run_i;
+      writers = hit_q[source] & visible_i & run_i & ran_i;
       meets = hit_q[source] & visible_i & ~complete_i;
       sole = one_hot(writers) && (meets == writers);
       info = '0;

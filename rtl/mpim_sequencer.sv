@@ -662,6 +662,7 @@ module mpim_sequencer
       .table_dst_i(table_dst),
       .visible_i(visible_q),
       .run_i(run_q),
+      .ran_i(ran_q),
       .complete_i(complete_q),
       .host_wait_i(host_seq_wait_i),
       .src_wait_o(seq_src_wait_o),
