@@ -471,8 +471,8 @@ each step are printed with the total.
        ``dv/mutants/enabled_units.txt``
      - mutants
 
-Every four-port line of the test list is in the ``ci`` tier except
-``lower_read_tags`` on ``intmove4``. The full-size lines, the target
+Every four-port line of the test list is in the ``ci`` tier. The full-size
+lines, the target
 measurements among them, run only in ``make test-full``, because a
 full-size testbench build takes about ten minutes of CPU time and the
 target tests run for long at full size, which CI cannot afford on two

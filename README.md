@@ -37,9 +37,9 @@ What the current RTL does, as exercised by the tests listed below:
   for illegal bursts and aperture misuse.
 - Hazard filter: every host access is checked against every earlier
   command's ranges and every earlier host access in flight. Reads that must
-  wait go to a four-entry hold table, and writes of up to 256 B that must
-  wait go with their data to a two-entry write hold, so later accesses that
-  overlap nothing pass them. A command that meets an earlier host access
+  wait go to a four-entry hold table, and the sector pieces of a write that
+  must wait go with their data to a four-entry write hold, so later
+  accesses that overlap nothing pass them. A command that meets an earlier host access
   waits for it through a per-entry host wait.
 - Commands: COPY, FILL and the integer operations ADD, SUB, MIN, MAX, AND,
   OR, XOR, SLL, SRL, SRA and CMPSEL on I32, U32, I64 and U64 with vector or
@@ -49,7 +49,7 @@ What the current RTL does, as exercised by the tests listed below:
   flags over the elements within the length, from one fused multiply-add
   datapath per lane pair (32 in all).
 - Ordering between commands: a COPY whose source sector is a whole sector
-  of the one older command writing that range, with the result in the
+  of the one queued command writing that range, with the result in the
   same bank, is linked to that command's result slot in the buffer. Other
   sources that meet an older destination are read from memory after that
   command is data-complete. Writes are released behind a frontier that
@@ -84,8 +84,8 @@ specification allows. See the known issues.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys reads each build: no latch, undriven or multiply driven net per module, and no combinational loop in the flattened block at four ports |
 | `make formal` | bounded proofs of the sequencer and one vault port with SymbiYosys at four ports and four queue entries |
-| `make test` | model self-check, the sequencer, operand-buffer and FMA testbenches, and the `ci` tier of `dv/tests/tests.txt` (every four-port test, every target measurement and one full-size random test); ends with `N passed, N failed` |
-| `make test-full` | the same with every line of the test list |
+| `make test` | model self-check, one seed each of the sequencer, operand-buffer and FMA testbenches, and the `ci` tier of `dv/tests/tests.txt` (the four-port tests); ends with `N passed, N failed` |
+| `make test-full` | the same with every seed of the unit testbenches and every line of the test list, the full-size tests and target measurements included |
 | `make test-top` | every line of the test list only |
 | `make test-quick` | the four-port tests only |
 | `make mutants` | the rows of the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) |
@@ -93,7 +93,7 @@ specification allows. See the known issues.
 | `make coverage-report` | line and branch coverage per build and merged, from the last run of the four-port builds; fails below 90% or on a `cp_` cover point that no test hit |
 | `make model` | the two Murphi models (outside CI) |
 | `make synth-<unit>` | synthesis and timing of one unit at the slow corner (outside CI) |
-| `make synth` | every unit, then the block from the unit netlists (outside CI) |
+| `make synth` | every unit, then both builds from the units' timing models (outside CI); `doc/synthesis.rst` describes the flow |
 
 The top-level testbench builds at the shipped size (`full`, `intmove`) and
 at four ports and four commands (`full4`, `intmove4`), named in the third
@@ -101,9 +101,13 @@ column of `dv/tests/tests.txt`. The fourth column puts each test in the
 `ci` tier or only in `full`. Test failures listed in
 `dv/tests/known_issues.txt` are reported but do not fail `make test`.
 
-CI runs `.ci/run`. Lint, elab and formal run in sequence, beside `make
-test` followed by `make coverage-report`, and beside the mutants, and each
-step's time is printed with the total. The four-port builds are compiled
+CI runs `.ci/run` in a fresh clone with an empty home folder. Lint, elab
+and formal, `make test` followed by `make coverage-report`, and the
+mutants run side by side, and each step's time is printed with the total.
+With six or more cores the two lint runs and the four Yosys runs of elab
+run in parallel. Mutant copies keep their mutated modules as separate
+classes and skip the precompiled header, so that ccache serves all but a
+few files of each copy. The four-port builds are compiled
 with coverage, so their tests also measure it. It uses Verilator 5.052,
 slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, GCC and Python 3
 from the project's machine image, installs ccache from Debian, and fails
@@ -185,74 +189,76 @@ listed in `dv/tests/known_issues.txt`.
   data-complete and read memory, which is correct but serializes
   dependent lane operations. A linked lane source needs a fresh result
   slot (source A) or the producer's sub-bank mapping on the lane B port.
-- The link cap counts every slot that carries a link rather than the
-  slots held for commands younger than the oldest command still
-  allocating. It is conservative, deadlock freedom with it is argued but
-  not model-checked, and the pipeline Murphi model still has the old rule.
+- The link cap refuses a link while a bank has only its reserve free, also
+  for the oldest command still allocating, which the reserve would allow.
+  The pipeline model finds no deadlock with this cap, with a cap on the
+  slots held for younger commands, or with neither, at a queue of three;
+  larger sizes are not model-checked.
+- The whole operand buffer misses timing by 491.4 ps (`make
+  synth-mpim_opbuf`) on the path from a lane read request through the
+  target bank to the writeback read ready. The writeback read waits for
+  the bank's lane requests, each lane request is decoded in all 32 banks,
+  and the ready is collected from all of them. The fix needs a registered
+  writeback read ready or lane requests known one cycle ahead. The block
+  runs (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to
+  the end, and `make pnr` has not been run.
 - The lane target is missed with 8 KiB aligned operands: 87.5% against 90%
-  after two attempts (`target_lanes` seed 2). Unaligned operands give
-  92.9%.
+  after two attempts (`target_lanes` seed 2, last measured before this
+  change set). Unaligned operands give 92.9%.
 - The host-latency target is missed under load: a 64-B host read with no
   hazard gains exactly 4 cycles idle and at most 4 behind other IDs, but
   up to 29 under engine load (mean 5.7) and up to 6 behind a held read
-  (`target_host_latency`, `host_latency_phases`). A host
-  burst that has started holds host R until its last vault beat, and the
-  vault returns beats of different IDs interleaved, so a read behind it
-  waits. Meeting the target there would need interleaved host R bursts,
-  which the interface does not allow today.
+  (`target_host_latency`, `host_latency_phases`, last measured before this
+  change set). A host burst that has started holds host R until its last
+  vault beat, and the vault returns beats of different IDs interleaved, so
+  a read behind it waits. Meeting the target there would need interleaved
+  host R bursts, which the interface does not allow today.
 - The host-share target is missed for 64-B host accesses spread over eight
   ports: 7.4% against 12.5% (`target_host_share` seed 1). Host traffic
   aimed at two ports gets 26.1% with 64-B and 35.9% with 256-B
   accesses (`target_host_share_ports`), so the vault port keeps the host's
   share, and the spread case is probably limited by the 32 host return
   slots, which the test does not separate.
-- The W-gap test fails: a zero-latency copy stream loses 45 W beat slots
-  between due sectors on nine ports (`wgap`). With the W buffer of two
-  sectors alone it lost none, and it started to lose them when the link
-  and host-path changes were merged. The cause has not been analysed.
+- The W-gap test fails at full size (`wgap`). The release of the next
+  command reaches the writeback about 12 cycles after its sectors are due,
+  and the buffer reads of a sector start only after its release, which
+  with reads that lose their sub-banks to fills exceeds the test's
+  allowance of 16 cycles. Reading sectors ahead of their release removed
+  the loss at four ports, but that change makes the last W beat of a burst
+  wait for a separate release read and was not run at full size, so it
+  has not landed.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, cannot be reached at the default sizes: a port holds at
   most 30 engine reads and host reads hold at most 32 return slots over
   all ports. `reset_traffic` passes at four ports and fails at full size.
-- A waiting host write longer than 256 B, or a third waiting write, stays
-  in the write issue stage, so later writes and descriptors wait behind
-  it.
-- `lower_read_tags` fails on the four-port build: after ENGINE_READ_TAGS
-  drops from 32 to 4 the testbench vault reports more than 4 engine reads
-  outstanding. Whether the test's settle window or the RTL is at fault has
-  not been analysed. The full-size runs pass.
+- A waiting host write with more than four pieces that must wait, counted
+  over all waiting writes, holds the writes and descriptors behind it
+  until a held piece issues. Later host accesses compare against the whole
+  range of a waiting write, so one that meets only an already written
+  piece waits for the whole write. `host_hold_pieces` does not reach the
+  bound of four on purpose.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- Timing is missed on two units at the slow corner: `mpim_fetch` by 168 ps
-  on the per-entry work decode from the command table into the walkers,
-  which needs a register stage, and `mpim_opbuf_bank` by 20 ps on the path
-  from a lane result-write request to a lane read grant. The fix of the
-  lanes' fma operand path (-4.3 ps before) is not confirmed by synthesis.
-  `make synth` has
-  not run to the end, the whole buffer and the block have no figure, the
-  integer-and-move build has not been synthesized, and `make pnr` has not
-  been run.
-- The fetch did not shrink: a walker is 26,479 cells and the whole fetch
-  927,829. The operand buffer bank grew from 38,248 to 54,949 cells with
-  the link logic, mostly the flush-time link releases, the host port
-  from 259,640 to 337,095 cells with the per-port R skid buffers, and the
-  writeback from 918,435 to 1,129,987 cells with the W buffer of two
-  sectors.
-- `mpim_host_write.sv` (about 765 lines) and `mpim_host_rbuf.sv` (about 730)
-  are past the 600-line guide.
+- The units `mpim_lanes` (timing), `mpim_writeback` and `mpim_regs` were not
+  synthesized again on this RTL; their rows in the synthesis table are
+  from earlier runs, and `mpim_lanes` has no timing figure since its
+  operand path fix.
+- `mpim_host_write.sv` (609 lines) is slightly past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
   fetch-level property that every engine tag's beats reach their slot
   exactly once is checked by simulation assertions only. The link rules
-  are checked by simulation assertions and the buffer testbench only.
-- CI exceeds its aims. On two cores of a machine loaded by other builds,
-  lint took 1961 s and elab 2809 s, and the whole run had not finished
-  when the work landed, so its total time is not known. The full-size
-  testbench builds take about ten minutes of CPU each.
+  are checked by simulation assertions, the buffer testbench and the
+  pipeline model only.
+- CI leaves the full-size simulations to `make test-full`. Three corner
+  cases of the requirements (a destination overlapping a source, a vault
+  error on a sector already forwarded, a host write before the fetch) run
+  only there.
 - `forward_hold` places its producers' sources at random, so their results
-  rarely lie in the reader's bank and the test saw no link
-  (`forwarded_sectors 0`). Links are shown by `link_held_producer` and the
-  buffer testbench.
+  rarely lie in the reader's bank and the test sees few links. Links are
+  shown by `forward_link`, `link_held_producer` and the buffer testbench.
+  `forward_link` expects exact vault read counts, so a legitimate link
+  refusal would fail it.
 - The `intmove` full-size lines (`make test-full`) were not rerun on the
   landed RTL.
 - Mutant M21 (host-share phase wrap one step later) survives, because the
