@@ -477,10 +477,10 @@ measurements among them, run only in ``make test-full``, because a
 full-size testbench build takes about ten minutes of CPU time and the
 target tests run for long at full size, which CI cannot afford on two
 cores. CI checks the shipped sizes by lint and elab, and the targets and
-the full-size figures of the README come from ``make test-full``. Three
-corner cases (a destination overlapping a source, a vault error on a
-forwarded sector and a host write before the fetch) have full-size lines
-only and are not run in CI. ``make test`` runs one seed of each unit
+the full-size figures of the README come from ``make test-full``. The
+corner cases of a destination overlapping a source, a vault error on a
+forwarded sector and a host write before the fetch also have four-port
+lines in the ``ci`` tier. ``make test`` runs one seed of each unit
 testbench, and ``make test-full`` all of their seeds.
 
 Mutants

@@ -250,10 +250,9 @@ listed in `dv/tests/known_issues.txt`.
   exactly once is checked by simulation assertions only. The link rules
   are checked by simulation assertions, the buffer testbench and the
   pipeline model only.
-- CI leaves the full-size simulations to `make test-full`. Three corner
-  cases of the requirements (a destination overlapping a source, a vault
-  error on a sector already forwarded, a host write before the fetch) run
-  only there.
+- CI leaves the full-size simulations, the target measurements among
+  them, to `make test-full`, and checks the shipped sizes by lint and elab
+  only.
 - `forward_hold` places its producers' sources at random, so their results
   rarely lie in the reader's bank and the test sees few links. Links are
   shown by `forward_link`, `link_held_producer` and the buffer testbench.
