@@ -125,23 +125,28 @@ and the tests in `doc/test_plan.rst`.
 ## Measured results
 
 The figures below were measured on the RTL that lands, except where a row
-says otherwise.
+says otherwise. The CI figures come from one run of `.ci/run` on a clone
+of the landed RTL before its last two test-list changes (the
+`lower_read_tags` and corner-case lines were then added to the `ci` tier
+and ran on their own), on eight cores shared with synthesis and full-size
+simulation jobs (load average 20 to 30).
 
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
-| Elaboration, both builds | no latch, undriven or multiply driven net, no loop (run before the host return-path and slot-table timing fixes, not rerun after them) | `make elab` |
+| Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
-| Four-port tests | 24 of 24 `intmove4` lines and 5 of 5 `full4` lines pass | `make test` (four-port lines) |
-| Coverage of those runs, merged | 98.6% of lines, 97.9% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | of the 73 lines of the `full` build, 65 ran in one run and the target, host and forwarding lines again on the same build; every failure is a known issue below, except `copy_ring` and `ring_full`, whose ring-slot check was corrected afterwards and which then passed on a separate build; `random_overlap` seeds 1 and 3 had not finished | `make test-full` |
-| Sequencer testbench | about 3.1 million checks per seed; after the producer change only seed 1 ran, as the baseline of the mutant run that kills M39 | `make test-sequencer` |
-| Operand buffer testbench | about 1.3 million checks per seed, two configurations, with link, refusal, release and flush cases | `make test-opbuf` |
-| FMA datapath testbench | one million random binary64 and one million binary32-pair operations per seed against C `fma`/`fmaf`, plus boundary values (RTL unchanged, not rerun) | `make test-fma` |
+| CI tests | model self-check, one seed of each unit testbench and 34 four-port lines pass (38 passed, 0 failed); the added `lower_read_tags` and four corner-case lines pass on `intmove4` | `make test` |
+| Coverage of the four-port runs, merged | 98.7% of lines, 98.3% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| Full-size tests | 15 of 16 chosen `full` lines pass on the RTL before the last two RTL changes (the AR hold after a lower ENGINE_READ_TAGS and the zero-length writer rule): `random_mix`, `random_fp_mix`, `random_overlap`, `dependent_chains`, `stream`, `copy_ring`, `link_held_producer`, `forward_link`, `host_hold_pieces`, `host_wait_disjoint`, `overlap_offset`, `error_after_forward`, `write_before_fetch` and the two target tests below; `wgap` fails as listed. The other full-size lines were not rerun | `make test-full` |
+| Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field | `make test-sequencer` |
+| Operand buffer testbench | two configurations, one seed in CI; three seeds each passed on the bank and slot-table changes separately | `make test-opbuf` |
+| FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs; M14 and M19 are now killed and M39 replaces M31, whose line is gone; M12 is waived as equivalent, M20 and M21 survive and are listed | `make mutants` |
+| Mutants | 30 rows of deliberate test bugs: 27 killed, M12 waived as equivalent, M20 and M21 survive and are listed; the compiler cache served 91% of the copies' compiler calls | `make mutants` |
+| CI time | 1,586 s on eight shared cores (lint and elab side by side 1,001 s, formal 194 s, tests 1,265 s, mutants 1,586 s); the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states (model unchanged, not rerun) | `make model` |
-| Pipeline model | no error in about 9.9 million states (model unchanged, not rerun) | `make model` |
+| Pipeline model | no error in 2,850,420 states, with the landed link rules | `make model` |
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests. Each missed target is in the known issues.
