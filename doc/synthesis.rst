@@ -53,30 +53,36 @@ Unit                    Cells     Slack    Worst path
 ``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
 (one of 32)                                (input to output)
 ``mpim_regs``           38,216    +548.3   APB address into the region table
-``mpim_fetch_walker``   26,479    +134.3   entry run flag to the walker's tag
+``mpim_fetch_walker``   24,715    +208.9   entry run flag to the walker's tag
 (one of 32)                                claim (input to output)
-``mpim_opbuf_bank``     55,798    +40.3    lane result-write request to a
+``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
+                                           tree
+``mpim_opbuf_bank``     55,567    +96.7    lane result-write request to a
 (one of 32)                                writeback read grant (input to output)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
 ``mpim_lanes``          2,007,208          netlist only, see below
 ``mpim_opbuf``          2,468,328 -491.4   a lane read request through a bank to
                                            a writeback read ready (input to
-                                           output)
+                                           output), before the link-cap change
+                                           of the slot table
 ======================= ========= ======== ========================================
 
-In ``mpim_opbuf_bank`` the lane read grants have at least +251.9 ps and the
-result-write grants +380.6 ps. In the whole buffer the input-to-output
+The ``mpim_opbuf`` row was run with the bank as it was before the link cap
+became a single compare of the free count (55,798 cells, +40.3 ps), so its
+bank figures differ slightly from the bank row. In ``mpim_fetch`` the
+registered entry class and work masks leave the command-table inputs with
+no logic before the walkers, and the worst input path is the live ``run``
+bit fanned out to the 32 walkers (+76.5 ps). In the whole buffer the input-to-output
 paths fail. The writeback read ready waits for the lane requests of the
 bank, and every lane request is decoded in all 32 banks and its ready is
 collected from all of them. The lane request fields also reach the 32 banks
 unbuffered in this netlist (-74.8 ps with no logic), which a placed design
 would buffer. The register-to-register paths have +542.6 ps.
 
-The following runs have not been completed: ``mpim_sequencer``,
-``mpim_host_port``, ``mpim_fetch``, ``mpim_writeback``, the timing of
-``mpim_lanes``, the three units of the integer-and-move build and
-both blocks. They were started on a machine shared with other jobs, where
+The following runs have not been completed on this RTL: ``mpim_writeback``,
+the timing of ``mpim_lanes``, the three units of the integer-and-move build
+and both blocks. They were started on a machine shared with other jobs, where
 memory was exhausted and the load was about five times the core count, and
 were stopped unfinished. The timing of ``mpim_lanes`` reads 2.0 million
 cells, and OpenSTA takes about 4 kB per cell in these runs, so it needs about
