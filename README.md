@@ -166,8 +166,9 @@ top-level tests. Each missed target is in the known issues.
 | Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.6 B per cycle | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 45 | 0 | `wgap` |
 
-Synthesis and timing at the slow corner, 1739 ps, unit by unit. A unit
-built from parts takes the parts' netlists.
+Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
+described in `doc/synthesis.rst`. A unit built from parts takes the parts'
+netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
@@ -175,11 +176,12 @@ built from parts takes the parts' netlists.
 | `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,754 | +157.4 | | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
-| `mpim_fetch_walker` (one of 32) | 26,479 | +134.3 | | `bash syn/run.sh mpim_fetch_walker` |
-| `mpim_fetch` | 927,829 | -168.3 | command table into the walkers' work masks | `make synth-mpim_fetch` |
-| `mpim_opbuf_bank` (one of 32) | 54,949 | -20.0 | lane result-write request to lane read grant | `make synth-mpim_opbuf_bank` |
+| `mpim_fetch_walker` (one of 32) | 24,715 | +208.9 | entry run flag to the tag claim | `make synth-mpim_fetch_walker` |
+| `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree | `make synth-mpim_fetch` |
+| `mpim_opbuf_bank` (one of 32) | 55,567 | +96.7 | lane result-write request to a writeback read grant | `make synth-mpim_opbuf_bank` |
+| `mpim_opbuf` | 2,468,328 | -491.4 | lane read request through a bank to the writeback read ready (run before the link-cap change of the slot table) | `make synth-mpim_opbuf` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | inside the multiplier | `make synth-mpim_lanes_fma` |
-| `mpim_lanes` | 2,009,986 | -4.3 | lane operation queue into the fma operands, before the scalar fix; not rerun after it | `make synth-mpim_lanes` |
+| `mpim_lanes` | 2,007,208 | not timed | netlist of the RTL after the scalar fix; the timing run did not finish for lack of memory | `make synth-mpim_lanes` |
 | `mpim_writeback` | 1,129,987 | +153.5 | command table into a walker's open-write count | `make synth-mpim_writeback` |
 
 ## Known issues
@@ -245,10 +247,11 @@ listed in `dv/tests/known_issues.txt`.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- The units `mpim_lanes` (timing), `mpim_writeback` and `mpim_regs` were not
-  synthesized again on this RTL; their rows in the synthesis table are
-  from earlier runs, and `mpim_lanes` has no timing figure since its
-  operand path fix.
+- `mpim_lanes` has no timing figure since the fix of its operand path
+  (-4.3 ps before), because its timing run needs about 8 GB and did not
+  finish on the shared machine. The units `mpim_writeback`, `mpim_regs`
+  and `mpim_lanes_fma` are unchanged, and their rows come from runs of the
+  same RTL.
 - `mpim_host_write.sv` (609 lines) is slightly past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
   fetch-level property that every engine tag's beats reach their slot
