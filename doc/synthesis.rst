@@ -53,6 +53,11 @@ Unit                    Cells     Slack    Worst path
 ``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
 (one of 32)                                (input to output)
 ``mpim_regs``           38,216    +548.3   APB address into the region table
+``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
+                                           release pointer
+``mpim_writeback``      1,129,987 +153.5   command table into a walker's
+                                           open-write count (earlier run of the
+                                           same RTL)
 ``mpim_fetch_walker``   24,715    +208.9   entry run flag to the walker's tag
 (one of 32)                                claim (input to output)
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
@@ -80,8 +85,7 @@ collected from all of them. The lane request fields also reach the 32 banks
 unbuffered in this netlist (-74.8 ps with no logic), which a placed design
 would buffer. The register-to-register paths have +542.6 ps.
 
-The following runs have not been completed on this RTL: ``mpim_writeback``,
-the timing of ``mpim_lanes``, the three units of the integer-and-move build
+The following runs have not been completed on this RTL: the timing of ``mpim_lanes``, the three units of the integer-and-move build
 and both blocks. They were started on a machine shared with other jobs, where
 memory was exhausted and the load was about five times the core count, and
 were stopped unfinished. The timing of ``mpim_lanes`` reads 2.0 million

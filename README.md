@@ -174,7 +174,7 @@ netlists and timing models.
 |---|---|---|---|---|
 | `mpim_host_port` | 337,095 | +104.6 | host AW to its ready | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
-| `mpim_sequencer` | 160,754 | +157.4 | | `make synth-mpim_sequencer` |
+| `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
 | `mpim_fetch_walker` (one of 32) | 24,715 | +208.9 | entry run flag to the tag claim | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree | `make synth-mpim_fetch` |
