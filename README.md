@@ -138,7 +138,7 @@ simulation jobs (load average 20 to 30).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and 34 four-port lines pass (38 passed, 0 failed); the added `lower_read_tags` and four corner-case lines pass on `intmove4` | `make test` |
 | Coverage of the four-port runs, merged | 98.7% of lines, 98.3% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 15 of 16 chosen `full` lines pass on the RTL before the last two RTL changes (the AR hold after a lower ENGINE_READ_TAGS and the zero-length writer rule): `random_mix`, `random_fp_mix`, `random_overlap`, `dependent_chains`, `stream`, `copy_ring`, `link_held_producer`, `forward_link`, `host_hold_pieces`, `host_wait_disjoint`, `overlap_offset`, `error_after_forward`, `write_before_fetch` and the two target tests below; `wgap` fails as listed. The other full-size lines were not rerun | `make test-full` |
+| Full-size tests | the target, host-share, host-latency, pass-through and W-gap lines ran on this RTL and fail only as listed; 15 of 16 other chosen `full` lines pass on the RTL before the last two RTL changes (the AR hold after a lower ENGINE_READ_TAGS and the zero-length writer rule): `random_mix`, `random_fp_mix`, `random_overlap`, `dependent_chains`, `stream`, `copy_ring`, `link_held_producer`, `forward_link`, `host_hold_pieces`, `host_wait_disjoint`, `overlap_offset`, `error_after_forward`, `write_before_fetch` and the two target tests below; `wgap` fails as listed. The other full-size lines were not rerun | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field | `make test-sequencer` |
 | Operand buffer testbench | two configurations, one seed in CI; three seeds each passed on the bank and slot-table changes separately | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -149,21 +149,24 @@ simulation jobs (load average 20 to 30).
 | Pipeline model | no error in 2,850,420 states, with the landed link rules | `make model` |
 
 The four performance targets of `doc/interface.rst` were measured by the
-top-level tests. Each missed target is in the known issues.
+top-level tests at full size (`make test-full`). Rows marked * ran on the
+RTL before its last two changes (the AR hold after a lower
+ENGINE_READ_TAGS and the zero-length writer rule), which do not act in
+these tests. Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 92.9% (81.4% to the last record) | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 87.5% (76.8% to the last record) | at least 90% | `target_lanes` seed 2 |
-| Vault data-beat slots carrying data, 16 KiB copy stream | 85.0% (75.9% to the last record) | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard, idle | 4 cycles | at most 4 | `first_read_latency`, `host_latency_phases` |
-| Added latency of a host read with no hazard, under load | 29 cycles (mean 5.7 in `host_latency_phases`) | at most 4 | `target_host_latency` |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 94.9% (82.3% to the last record) * | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 96.0% (83.4% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Vault data-beat slots carrying data, 16 KiB copy stream | 87.6% (77.2% to the last record) * | at least 85% | `target_copy` |
+| Added latency of a host read with no hazard, idle | 4 cycles | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, under load | 29 cycles (28 and mean 5.7 in `host_latency_phases`) | at most 4 | `target_host_latency` |
 | Added latency of a host read with no hazard, behind other IDs, behind a held read | 4 and 6 cycles | at most 4 | `host_latency_phases` |
-| Host share of a port's data beats, 64-B accesses over eight ports | 7.4% | at least 12.5% | `target_host_share` seed 1 |
-| Host share of a port's data beats, 256-B accesses over eight ports | 16.5% | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 26.1% and 35.9% | at least 12.5% | `target_host_share_ports` |
-| Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.6 B per cycle | none specified | `passthrough` |
-| Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.6 B per cycle | none specified | `passthrough` |
+| Host share of a port's data beats, 64-B accesses over eight ports | 6.5% | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses over eight ports | 13.7% | at least 12.5% | `target_host_share` seed 2 |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.0% and 30.3% | at least 12.5% | `target_host_share_ports` |
+| Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.4 B per cycle | none specified | `passthrough` |
+| Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.7 B per cycle | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 45 | 0 | `wgap` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
@@ -209,20 +212,16 @@ listed in `dv/tests/known_issues.txt`.
   writeback read ready or lane requests known one cycle ahead. The block
   runs (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to
   the end, and `make pnr` has not been run.
-- The lane target is missed with 8 KiB aligned operands: 87.5% against 90%
-  after two attempts (`target_lanes` seed 2, last measured before this
-  change set). Unaligned operands give 92.9%.
 - The host-latency target is missed under load: a 64-B host read with no
   hazard gains exactly 4 cycles idle and at most 4 behind other IDs, but
   up to 29 under engine load (mean 5.7) and up to 6 behind a held read
-  (`target_host_latency`, `host_latency_phases`, last measured before this
-  change set). A host burst that has started holds host R until its last
+  (`target_host_latency`, `host_latency_phases`). A host burst that has started holds host R until its last
   vault beat, and the vault returns beats of different IDs interleaved, so
   a read behind it waits. Meeting the target there would need interleaved
   host R bursts, which the interface does not allow today.
 - The host-share target is missed for 64-B host accesses spread over eight
-  ports: 7.4% against 12.5% (`target_host_share` seed 1). Host traffic
-  aimed at two ports gets 26.1% with 64-B and 35.9% with 256-B
+  ports: 6.5% against 12.5% (`target_host_share` seed 1). Host traffic
+  aimed at two ports gets 24.0% with 64-B and 30.3% with 256-B
   accesses (`target_host_share_ports`), so the vault port keeps the host's
   share, and the spread case is probably limited by the 32 host return
   slots, which the test does not separate.
