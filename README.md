@@ -257,6 +257,12 @@ listed in `dv/tests/known_issues.txt`.
   exactly once is checked by simulation assertions only. The link rules
   are checked by simulation assertions, the buffer testbench and the
   pipeline model only.
+- CI exceeds its ten-minute aim: 1,586 s on eight cores shared with other
+  jobs. The mutant step sets the length, because each of the 19 top-level
+  rows builds its own four-port testbench (about a minute each with the
+  compiler cache) after a cold baseline build, and Verilator lint and the
+  Yosys elaboration at full size take 10 to 17 minutes each under that
+  load. The two-core time has not been measured to the end.
 - CI leaves the full-size simulations, the target measurements among
   them, to `make test-full`, and checks the shipped sizes by lint and elab
   only.
