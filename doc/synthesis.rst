@@ -52,6 +52,8 @@ Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
 ``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
 (one of 32)                                (input to output)
+``mpim_host_port``      364,797   +65.5    host AW to host W ready (input to
+                                           output)
 ``mpim_regs``           38,216    +548.3   APB address into the region table
 ``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
                                            release pointer
