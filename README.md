@@ -262,7 +262,10 @@ listed in `dv/tests/known_issues.txt`.
   rows builds its own four-port testbench (about a minute each with the
   compiler cache) after a cold baseline build, and Verilator lint and the
   Yosys elaboration at full size take 10 to 17 minutes each under that
-  load. The two-core time has not been measured to the end.
+  load. A run pinned to two cores of the shared machine had not finished
+  its lint step after 31 minutes, with the tests and mutants running
+  beside it, so the two-core total is not known and may approach the
+  two-hour limit.
 - CI leaves the full-size simulations, the target measurements among
   them, to `make test-full`, and checks the shipped sizes by lint and elab
   only.
