@@ -106,42 +106,21 @@ module mpim_host_write_stream
     end
   end
 
+  // streamed beat, from a hold entry or the write buffer
+  host_wbeat_t stream_beat;
+
+  assign stream_beat = stream_hold_q ? hold_beat_i : buffer_beat_i;
+
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       host_vp_w_valid_o[port] = stream_active_q && (stream_port_q == PortW'(port));
-      if (stream_hold_q) begin
-        host_vp_w_o[port] = '{
-            data:
-            stream_beat_q[0]
-            ?
-            hold_beat_i.data[HostDataW-1:HalfDataW]
-            :
-            hold_beat_i.data[HalfDataW-1:0],
-            strb:
-            stream_beat_q[0]
-            ?
-            hold_beat_i.strb[HostStrbW-1:HalfStrbW]
-            :
-            hold_beat_i.strb[HalfStrbW-1:0],
-            last: stream_on_last
-        };
-      end else begin
-        host_vp_w_o[port] = '{
-            data:
-            stream_beat_q[0]
-            ?
-            buffer_beat_i.data[HostDataW-1:HalfDataW]
-            :
-            buffer_beat_i.data[HalfDataW-1:0],
-            strb:
-            stream_beat_q[0]
-            ?
-            buffer_beat_i.strb[HostStrbW-1:HalfStrbW]
-            :
-            buffer_beat_i.strb[HalfStrbW-1:0],
-            last: stream_on_last
-        };
-      end
+      host_vp_w_o[port] = '{
+          data: stream_beat_q[0] ? stream_beat.data[HostDataW-1:HalfDataW]
+                                 : stream_beat.data[HalfDataW-1:0],
+          strb: stream_beat_q[0] ? stream_beat.strb[HostStrbW-1:HalfStrbW]
+                                 : stream_beat.strb[HalfStrbW-1:0],
+          last: stream_on_last
+      };
     end
   end
 
