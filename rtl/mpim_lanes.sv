@@ -422,9 +422,11 @@ module mpim_lanes
   // done pointer, the oldest of the sectors in the slices, the sector entering them, the
   // dispatcher and any lookup request still presented. A position behind the head counts as the
   // head. The pointer is delayed by the lookup latency so that the answer to a squashed lookup
-  // has arrived before an entry is reported as passed.
+  // has arrived before an entry is reported as passed. The head is taken one cycle late, which
+  // keeps the sequencer's head update off this path and can only hold the pointer back.
   ptr_t head;
   ptr_t done_offset;
+  cmd_ptr_t head_q;
   cmd_ptr_t [DoneDelay-1:0] done_ptr_q;
 
   function automatic ptr_t head_offset(cmd_ptr_t ptr, ptr_t from);
@@ -433,7 +435,15 @@ module mpim_lanes
     return (offset > ptr_t'(QueueDepth)) ? '0 : offset;
   endfunction
 
-  assign head = ptr_t'(seq_head_ptr_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      head_q <= seq_head_ptr_i;
+    end
+  end
+
+  assign head = ptr_t'(head_q);
 
   always_comb begin
     if (complete_valid) begin
