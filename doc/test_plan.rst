@@ -276,6 +276,44 @@ test lasts long enough to be seen at the ports.
        command must read its source early. After the release the page is
        read back, and the image and records must match the model
      - ``host_hold_pieces``
+   * - lane-operation links
+     - Groups of up to four commands on congruent operands, whose oldest
+       command has one source read held at the vault for 1,500 cycles, so
+       no command of the group writes or becomes data-complete while held:
+       a chain c = a + b, e = c + d, f = g * c and an FMA of e and f, a
+       compare-and-select, an integer op and a MIN of c with itself, readers
+       at a sector offset and a COPY of a lane result. Every whole producer
+       sector read as source A or B must link and is never read from the
+       vault. The negative rounds have a producer with a partial last
+       sector (that sector is read once, after the hold), two queued
+       writers of c (each reader waits whole and reads every sector after
+       the hold) and a producer whose source A is not congruent with its
+       destination (its readers read every sector after the hold). Read
+       counts are exact in all, and while held no sector that links or
+       waits may be read. The image and records must match the model
+     - ``lane_link``
+   * - read error after a lane link
+     - An add of 16 sectors (8 at four ports) with read errors on source A
+       sector 1 and on source B just past its middle sector, both held for
+       2,000 cycles while an add, a multiply and a compare-and-select link
+       to its result. The producer gets READ_ERROR
+       on operand A, the readers and a later COPY are CANCELLED, no write
+       of any of them reaches the vault, and the destination is not read
+       before the fault. Run on three latency ranges with a reset between
+       them, with identical records and image
+     - ``lane_link_error``
+   * - no link to a stale producer
+     - An older writer W1 of sectors s and s + 1 is held short of
+       data-complete by WREADY on the port of s + 1. A COPY of s links to
+       W1, a younger FILL or COPY W2 of s completes (both writes of s
+       acknowledged within 5,000 cycles), and then a COPY or a lane
+       operation reads s. It must read W2's data, checked by the model
+     - ``link_stale_producer``
+   * - order of two read errors
+     - Adds with read errors on both sources, at sector offsets (A, B) of
+       (5, 1), (1, 1) and (2, 6), not held, on three latency ranges. The
+       record must name the sector that the model gives
+     - ``read_error_order``
 
 Random tests
 ------------
@@ -284,7 +322,14 @@ Random tests
 twelve 4 KiB buffers, with host reads and writes inside the same buffers,
 so that host accesses meet command ranges on every rule of the ordering
 table. Each seed draws its own latency, backpressure and host gaps, which
-gives a different host interleaving. ``random_fp_mix`` mixes FP commands
+gives a different host interleaving. ``random_chain`` builds six groups of
+random dependent commands (up to six at full size, four at four ports) on
+congruent buffers, with sources drawn mostly from earlier destinations of
+the group and partial last sectors. Each group is held and checked like
+``lane_link``, with the exact read count of every source sector predicted
+by the link rule, and no slot given more than four links. Sixteen
+free-running commands with host reads and writes over the same buffers
+follow each group. ``random_fp_mix`` mixes FP commands
 with integer and move commands on both builds.
 
 Targets

@@ -846,3 +846,4 @@ task automatic run_test();
 endtask
 
 `include "mpim_tb_tests_link.svh"
+`include "mpim_tb_tests_lanelink.svh"
