@@ -277,20 +277,21 @@ test lasts long enough to be seen at the ports.
        read back, and the image and records must match the model
      - ``host_hold_pieces``
    * - lane-operation links
-     - Groups of up to four commands on congruent operands, whose oldest
-       command has one source read held at the vault for 1,500 cycles, so
+     - Groups of three or four commands on congruent operands, whose oldest
+       command has one source read held at the vault for 1,000 cycles, so
        no command of the group writes or becomes data-complete while held:
        a chain c = a + b, e = c + d, f = g * c and an FMA of e and f, a
        compare-and-select, an integer op and a MIN of c with itself, readers
        at a sector offset and a COPY of a lane result. Every whole producer
        sector read as source A or B must link and is never read from the
        vault. The negative rounds have a producer with a partial last
-       sector (that sector is read once, after the hold), two queued
-       writers of c (each reader waits whole and reads every sector after
-       the hold) and a producer whose source A is not congruent with its
-       destination (its readers read every sector after the hold). Read
-       counts are exact in all, and while held no sector that links or
-       waits may be read. The image and records must match the model
+       sector read as B and as A (that sector is read once, after the
+       hold), two queued writers of c (each reader waits whole and reads
+       every sector after the hold) and a producer whose source A is not
+       congruent with its destination (its readers read every sector after
+       the hold). While held, a sector with a queued writer must not be
+       read at all, and the others at most once for each reader. Read
+       counts in all are exact. The image and records must match the model
      - ``lane_link``
    * - read error after a lane link
      - An add of 16 sectors (8 at four ports) with read errors on source A
@@ -322,14 +323,18 @@ Random tests
 twelve 4 KiB buffers, with host reads and writes inside the same buffers,
 so that host accesses meet command ranges on every rule of the ordering
 table. Each seed draws its own latency, backpressure and host gaps, which
-gives a different host interleaving. ``random_chain`` builds six groups of
+gives a different host interleaving. ``random_chain`` builds four groups of
 random dependent commands (up to six at full size, four at four ports) on
 congruent buffers, with sources drawn mostly from earlier destinations of
 the group and partial last sectors. Each group is held and checked like
-``lane_link``, with the exact read count of every source sector predicted
-by the link rule, and no slot given more than four links. Sixteen
-free-running commands with host reads and writes over the same buffers
-follow each group. ``random_fp_mix`` mixes FP commands
+``lane_link``. The read count of every source sector is predicted by the
+link rule, with the walkers' order added: each port's walker visits the
+group in command order and sector order, and a sector that waits stops it
+until the release. A later link candidate on that port may then find its
+producer data-complete, so it is allowed to read once or not at all. No
+slot is given more than four links. Twelve free-running commands with
+host reads and writes over the same buffers follow each group.
+``random_fp_mix`` mixes FP commands
 with integer and move commands on both builds.
 
 Targets

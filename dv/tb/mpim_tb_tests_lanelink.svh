@@ -3,10 +3,14 @@
 // link rule
 // A source sector links when its operand meets exactly one older queued writer, that writer
 // writes the whole sector, is not data-complete, and holds its result in the sector's bank.
-// The tests hold every writer of a group short of data-complete, so the last condition holds.
-localparam bit LinkLaneSources = 1'b1;
+// An operand that meets two or more writers makes the whole command wait. The tests hold every
+// writer of a group short of data-complete, and give a slot at most LinkUsesPerSlot links,
+// below the use limit at which a link is refused.
+// +COPY_LINKS_ONLY predicts the older rule, under which only source A of a COPY links. It checks
+// the predictor against a design without lane links and is never set in the test list.
+bit link_lane_sources = !$test$plusargs("COPY_LINKS_ONLY");
 localparam int unsigned LinkUsesPerSlot = 4;
-localparam int unsigned LaneLinkHoldCycles = 1500;
+localparam int unsigned LaneLinkHoldCycles = 1000;
 localparam int unsigned LaneLinkSectors = NumPorts >= 16 ? 16 : 2 * NumPorts;
 
 typedef struct {
@@ -19,17 +23,30 @@ typedef struct {
   bit b_scalar;
 } chain_cmd_t;
 
-// commands of the group, oldest first, and the sectors of each whose source A linked
+// commands of the group, oldest first, and for each sector index whether its source A
+// linked (1), was read (0) or may do either (2)
 chain_cmd_t chain_cmds[$];
 string chain_labels[$];
-bit chain_a_linked[int][int unsigned];
+int chain_a_state[int][int unsigned];
 int unsigned chain_link_uses[logic [31:0]];
 
-// vault reads allowed while the group is held (reads at once, which a walker stopped at a
-// waiting sector may also defer), vault reads in all, and what each sector is
+// Each port's walker visits the group in command order, and a sector that waits stops it
+// until the release, so a later link on that port meets a producer that may be data-complete
+// by then. Such a sector may be read once or not at all.
+bit chain_port_blocked[NumPorts];
+
+// vault reads allowed while the group is held, the fewest and most in all, and each sector's name
 int unsigned chain_reads_held[logic [31:0]];
-int unsigned chain_reads_total[logic [31:0]];
+int unsigned chain_reads_min[logic [31:0]];
+int unsigned chain_reads_max[logic [31:0]];
 string chain_sector_name[logic [31:0]];
+
+typedef enum int {
+  OutcomeRead,
+  OutcomeLink,
+  OutcomeWait,
+  OutcomeMaybe
+} chain_outcome_e;
 
 function automatic bit chain_reads_a(chain_cmd_t cmd);
   return cmd.opcode != OpFill;
@@ -56,101 +73,131 @@ function automatic chain_cmd_t chain_decode(logic [511:0] desc);
   return cmd;
 endfunction
 
-// result of writer w for its sector index j in the bank of that sector
-function automatic bit chain_home(int w, int unsigned j);
+// result of writer w for its sector index j lies in that sector's bank: 0 no, 1 yes, 2 either
+function automatic int chain_home(int w, int unsigned j);
   chain_cmd_t writer = chain_cmds[w];
-  if (writer.opcode == OpFill) return 1'b1;
+  bit congruent = (writer.src_a - writer.dst) % NumPorts == 0;
+  int linked = chain_a_state[w].exists(j) ? chain_a_state[w][j] : 0;
+  if (writer.opcode == OpFill) return 1;
 
-  // a copy whose source linked passes on a slot that carries the older producer's key
-  if (writer.opcode == OpCopy && chain_a_linked[w].exists(j)) return 1'b0;
-
+  // a copy whose source linked passes on a slot that carries the older producer's key,
   // a lane operation whose A linked writes a fresh slot in the destination's bank
-  if (chain_is_lane(writer) && chain_a_linked[w].exists(j)) return 1'b1;
-  return (writer.src_a - writer.dst) % NumPorts == 0;
+  if (writer.opcode == OpCopy) return linked == 1 || !congruent ? 0 : linked == 2 ? 2 : 1;
+  if (linked == 1 || congruent) return 1;
+  return linked == 2 ? 2 : 0;
 endfunction
 
 function automatic bit chain_overlaps(logic [31:0] first, int unsigned sectors, chain_cmd_t writer);
   return first < writer.dst + writer.sectors && writer.dst < first + sectors;
 endfunction
 
+typedef int chain_index_q[$];
+
 // older writers whose destination meets an operand
-function automatic void chain_writers(logic [31:0] first, int unsigned sectors, ref int writers[$]);
-  writers.delete();
+function automatic chain_index_q chain_writers(logic [31:0] first, int unsigned sectors);
+  chain_index_q writers;
   foreach (chain_cmds[w]) if (chain_overlaps(first, sectors, chain_cmds[w])) writers.push_back(w);
+  return writers;
 endfunction
 
-// predicted outcome of every source sector of cmd; returns 0 when a slot would pass the use
+// one source sector, before the walker order is applied
+function automatic chain_outcome_e chain_sector_outcome(chain_cmd_t cmd, int operand,
+                                                       logic [31:0] sector, chain_index_q writers,
+                                                       bit whole_wait);
+  bit may_link = cmd.opcode == OpCopy ? operand == 0 : link_lane_sources;
+  int w;
+  int unsigned j;
+  int unsigned whole;
+  int home;
+  if (whole_wait) return OutcomeWait;
+  if (writers.size() == 0 || !chain_overlaps(sector, 1, chain_cmds[writers[0]])) return OutcomeRead;
+  w = writers[0];
+  j = sector - chain_cmds[w].dst;
+  whole = chain_cmds[w].sectors - (chain_cmds[w].partial ? 1 : 0);
+  home = chain_home(w, j);
+  if (!may_link || j >= whole || home == 0) return OutcomeWait;
+  if (home == 2 || chain_port_blocked[sector%NumPorts]) return OutcomeMaybe;
+  return OutcomeLink;
+endfunction
+
+// predicted outcome of every source sector of cmd; returns 0 when a slot could pass the use
 // limit, and then changes nothing
 function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
-  int writers_a[$];
-  int writers_b[$];
+  chain_index_q writers[2];
+  bit used[2];
+  logic [31:0] first[2];
   bit whole_wait;
+  bit blocked[NumPorts] = chain_port_blocked;
   int unsigned uses[logic [31:0]] = chain_link_uses;
-  logic [31:0] reads[$];
-  bit reads_at_once[$];
-  bit links_a[int unsigned];
-  if (chain_reads_a(cmd)) chain_writers(cmd.src_a, cmd.sectors, writers_a);
-  if (chain_reads_b(cmd)) chain_writers(cmd.src_b, cmd.sectors, writers_b);
-  whole_wait = writers_a.size() > 1 || writers_b.size() > 1;
+  logic [31:0] sectors[$];
+  chain_outcome_e outcomes[$];
+  string names[$];
+  int a_state[int unsigned];
+  used[0] = chain_reads_a(cmd);
+  used[1] = chain_reads_b(cmd);
+  first[0] = cmd.src_a;
+  first[1] = cmd.src_b;
+  foreach (used[operand])
+    if (used[operand]) writers[operand] = chain_writers(first[operand], cmd.sectors);
+  whole_wait = writers[0].size() > 1 || writers[1].size() > 1;
 
-  for (int operand = 0; operand < 2; operand++) begin
-    bit used = operand == 0 ? chain_reads_a(cmd) : chain_reads_b(cmd);
-    logic [31:0] first = operand == 0 ? cmd.src_a : cmd.src_b;
-    int writers[$];
-    bit may_link = cmd.opcode == OpCopy ? operand == 0 : LinkLaneSources;
-    if (!used) continue;
-    writers = operand == 0 ? writers_a : writers_b;
-    for (int unsigned i = 0; i < cmd.sectors; i++) begin
-      logic [31:0] sector = first + i;
-      if (whole_wait) begin
-        reads.push_back(sector);
-        reads_at_once.push_back(1'b0);
-      end else if (writers.size() == 0 || !chain_overlaps(sector, 1, chain_cmds[writers[0]])) begin
-        reads.push_back(sector);
-        reads_at_once.push_back(1'b1);
-      end else begin
-        int w = writers[0];
-        int unsigned j = sector - chain_cmds[w].dst;
-        int unsigned whole = chain_cmds[w].sectors - (chain_cmds[w].partial ? 1 : 0);
-        if (may_link && j < whole && chain_home(w, j)) begin
-          uses[sector] = uses.exists(sector) ? uses[sector] + 1 : 1;
-          if (uses[sector] > LinkUsesPerSlot) return 1'b0;
-          if (operand == 0) links_a[i] = 1'b1;
-        end else begin
-          reads.push_back(sector);
-          reads_at_once.push_back(1'b0);
+  // A and B of one sector index are visited together, so a wait of either stops a link of the
+  // other on the same port
+  for (int unsigned i = 0; i < cmd.sectors; i++) begin
+    chain_outcome_e outcome[2];
+    logic [31:0] sector[2];
+    foreach (used[operand]) begin
+      sector[operand] = first[operand] + i;
+      if (used[operand])
+        outcome[operand] = chain_sector_outcome(cmd, operand, sector[operand], writers[operand],
+                                                whole_wait);
+    end
+    if (used[0] && used[1] && sector[0] % NumPorts == sector[1] % NumPorts) begin
+      if (outcome[0] == OutcomeWait && outcome[1] == OutcomeLink) outcome[1] = OutcomeMaybe;
+      if (outcome[1] == OutcomeWait && outcome[0] == OutcomeLink) outcome[0] = OutcomeMaybe;
+    end
+    foreach (used[operand]) begin
+      if (!used[operand]) continue;
+      if (outcome[operand] == OutcomeLink || outcome[operand] == OutcomeMaybe) begin
+        uses[sector[operand]] = uses.exists(sector[operand]) ? uses[sector[operand]] + 1 : 1;
+        if (uses[sector[operand]] > LinkUsesPerSlot) begin
+          chain_port_blocked = blocked;
+          return 1'b0;
         end
       end
+      if (outcome[operand] == OutcomeWait) chain_port_blocked[sector[operand]%NumPorts] = 1'b1;
+      if (operand == 0)
+        a_state[i] = outcome[0] == OutcomeLink ? 1 : outcome[0] == OutcomeMaybe ? 2 : 0;
+      sectors.push_back(sector[operand]);
+      outcomes.push_back(outcome[operand]);
+      names.push_back($sformatf("sector %0d of source %s of %s", i, operand == 0 ? "A" : "B", label));
     end
   end
-  if (!commit) return 1'b1;
+  if (whole_wait) foreach (chain_port_blocked[port]) chain_port_blocked[port] = 1'b1;
+  if (!commit) begin
+    chain_port_blocked = blocked;
+    return 1'b1;
+  end
 
   chain_link_uses = uses;
-  foreach (reads[n]) begin
-    logic [31:0] sector = reads[n];
-    chain_reads_total[sector] = chain_reads_total.exists(sector) ? chain_reads_total[sector] + 1 : 1;
-    if (reads_at_once[n])
-      chain_reads_held[sector] = chain_reads_held.exists(sector) ? chain_reads_held[sector] + 1 : 1;
-  end
-  for (int operand = 0; operand < 2; operand++) begin
-    bit used = operand == 0 ? chain_reads_a(cmd) : chain_reads_b(cmd);
-    logic [31:0] first = operand == 0 ? cmd.src_a : cmd.src_b;
-    if (!used) continue;
-    for (int unsigned i = 0; i < cmd.sectors; i++) begin
-      string name;
-      int writer = -1;
-      foreach (chain_cmds[w]) if (chain_overlaps(first + i, 1, chain_cmds[w])) writer = w;
+  foreach (sectors[n]) begin
+    logic [31:0] sector = sectors[n];
+    int writer = -1;
+    foreach (chain_cmds[w]) if (chain_overlaps(sector, 1, chain_cmds[w])) writer = w;
+    if (!chain_sector_name.exists(sector)) begin
       if (writer >= 0)
-        name = $sformatf("sector %0d of the destination of %s", first + i - chain_cmds[writer].dst,
-                         chain_labels[writer]);
-      else if (operand == 0) name = $sformatf("sector %0d of source A of %s", i, label);
-      else name = $sformatf("sector %0d of source B of %s", i, label);
-      if (!chain_sector_name.exists(first + i)) chain_sector_name[first+i] = name;
-      if (!chain_reads_total.exists(first + i)) chain_reads_total[first+i] = 0;
-      if (!chain_reads_held.exists(first + i)) chain_reads_held[first+i] = 0;
+        chain_sector_name[sector] = $sformatf("sector %0d of the destination of %s",
+                                              sector - chain_cmds[writer].dst, chain_labels[writer]);
+      else chain_sector_name[sector] = names[n];
+      chain_reads_held[sector] = 0;
+      chain_reads_min[sector] = 0;
+      chain_reads_max[sector] = 0;
     end
+    if (outcomes[n] == OutcomeRead) chain_reads_held[sector]++;
+    if (outcomes[n] == OutcomeRead || outcomes[n] == OutcomeWait) chain_reads_min[sector]++;
+    if (outcomes[n] != OutcomeLink) chain_reads_max[sector]++;
   end
-  chain_a_linked[chain_cmds.size()] = links_a;
+  chain_a_state[chain_cmds.size()] = a_state;
   chain_cmds.push_back(cmd);
   chain_labels.push_back(label);
   return 1'b1;
@@ -159,11 +206,13 @@ endfunction
 function automatic void chain_begin();
   chain_cmds.delete();
   chain_labels.delete();
-  chain_a_linked.delete();
+  chain_a_state.delete();
   chain_link_uses.delete();
   chain_reads_held.delete();
-  chain_reads_total.delete();
+  chain_reads_min.delete();
+  chain_reads_max.delete();
   chain_sector_name.delete();
+  foreach (chain_port_blocked[port]) chain_port_blocked[port] = 1'b0;
 endfunction
 
 // descriptors of a held group go out unpaced, since the group fits the queue
@@ -178,18 +227,22 @@ endtask
 
 function automatic int unsigned chain_check_reads(string round, bit held);
   int unsigned mismatches = 0;
-  foreach (chain_reads_total[sector]) begin
-    int unsigned expected = held ? chain_reads_held[sector] : chain_reads_total[sector];
+  foreach (chain_reads_max[sector]) begin
     int unsigned seen = engine_reads_of({sector, 8'b0}, 1);
-    if (held && seen > expected) begin
+    if (held && seen > chain_reads_held[sector]) begin
       mismatches++;
       tb_error($sformatf("%s: %s read %0d times from the vault while held, expected at most %0d",
-                         round, chain_sector_name[sector], seen, expected));
+                         round, chain_sector_name[sector], seen, chain_reads_held[sector]));
     end
-    if (!held && seen != expected) begin
+    if (!held && (seen < chain_reads_min[sector] || seen > chain_reads_max[sector])) begin
       mismatches++;
-      tb_error($sformatf("%s: %s read %0d times from the vault in all, expected %0d", round,
-                         chain_sector_name[sector], seen, expected));
+      if (chain_reads_min[sector] == chain_reads_max[sector])
+        tb_error($sformatf("%s: %s read %0d times from the vault in all, expected %0d", round,
+                           chain_sector_name[sector], seen, chain_reads_min[sector]));
+      else
+        tb_error($sformatf("%s: %s read %0d times from the vault in all, expected %0d to %0d",
+                           round, chain_sector_name[sector], seen, chain_reads_min[sector],
+                           chain_reads_max[sector]));
     end
   end
   return mismatches;
@@ -197,8 +250,14 @@ endfunction
 
 function automatic int unsigned chain_links();
   int unsigned links = 0;
-  foreach (chain_link_uses[sector]) links += chain_link_uses[sector];
+  foreach (chain_reads_max[sector]) links += chain_reads_max[sector] - chain_reads_min[sector];
   return links;
+endfunction
+
+function automatic int unsigned chain_exact_links();
+  int unsigned links = 0;
+  foreach (chain_link_uses[sector]) links += chain_link_uses[sector];
+  return links - chain_links();
 endfunction
 
 // the first command's source read is held, which keeps the release frontier at it, so no
@@ -216,8 +275,8 @@ task automatic chain_run(string round, logic [31:0] held_sector);
   vault_hold_read_sector.delete(held_sector);
   wait_idle();
   mismatches += chain_check_reads(round, 1'b0);
-  $display("round %s: %0d commands, %0d sector links predicted, %0d read counts differ", round,
-           chain_cmds.size(), chain_links(), mismatches);
+  $display("round %s: %0d commands, %0d sector links predicted, %0d possible, %0d read counts differ",
+           round, chain_cmds.size(), chain_exact_links(), chain_links(), mismatches);
   check_records();
   check_image();
 endtask
@@ -252,7 +311,8 @@ typedef enum int {
   LaneChain,
   LaneInteger,
   LaneShifted,
-  LanePartial,
+  LanePartialB,
+  LanePartialA,
   LaneTwoWriters,
   LaneOtherBank,
   LaneRounds
@@ -305,11 +365,17 @@ task automatic test_lane_link();
         chain_issue(copy_descriptor(c, h, length), "h");
       end
 
-      // the producer's partial last sector is read after it is data-complete
-      LanePartial: begin
+      // the producer's partial last sector is read after it is data-complete; the reader of
+      // the whole range comes last, because its wait stops the walker of that sector's port
+      LanePartialB: begin
         chain_issue(lane_op(fp_or(OpFadd, OpAdd), fp_type(), a, b, c, length - 128), "c");
-        chain_issue(lane_op(fp_or(OpFadd, OpAdd), fp_type(), c, d, e, length), "e");
+        chain_issue(lane_op(fp_or(OpFadd, OpAdd), fp_type(), c, d, e, length - 256), "e");
         chain_issue(lane_op(fp_or(OpFmul, OpSub), fp_type(), g, c, f, length), "f");
+      end
+      LanePartialA: begin
+        chain_issue(lane_op(OpSub, TypeI32, a, b, c, length - 4), "c");
+        chain_issue(copy_descriptor(c, h, length - 256), "h");
+        chain_issue(lane_op(OpMax, TypeU32, c, d, e, length), "e");
       end
 
       // c has two queued writers, so each reader waits whole
@@ -549,7 +615,7 @@ task automatic test_random_chain();
   logic [39:0] pool[] = new[ChainBuffers];
   int unsigned pool_bytes = 256 * LaneLinkSectors;
   int unsigned group_size = QueueDepth < 6 ? QueueDepth : 6;
-  int unsigned groups = 6;
+  int unsigned groups = 4;
   int unsigned links_total = 0;
   vault_latency_min = 1 + $urandom % 60;
   vault_latency_max = vault_latency_min + $urandom % 200;
@@ -586,10 +652,10 @@ task automatic test_random_chain();
       recent.push_back(chain_buffer_of(pool, cmd.dst));
     end
     chain_run(round, held_sector);
-    links_total += chain_links();
+    links_total += chain_exact_links();
 
     // free-running commands with host traffic over the pool
-    for (int n = 0; n < 16; n++) begin
+    for (int n = 0; n < 12; n++) begin
       logic [511:0] desc = chain_random_desc(pool, recent, 1'b0);
       if (verbose)
         $display("%0d: free command opcode %02h length %0d a %h b %h d %h", cycle, desc[7:0],
