@@ -438,11 +438,12 @@ static int region_check(uint64_t addr, uint32_t length, uint32_t access, uint32_
 }
 
 static int lowest_error_sector(const struct sector_set *set, uint64_t addr, uint32_t length,
-                               uint64_t *sector_addr) {
+                               uint32_t *index, uint64_t *sector_addr) {
   uint32_t sectors = (length + SECTOR_BYTES - 1) / SECTOR_BYTES;
   for (uint32_t i = 0; i < sectors; i++) {
     uint64_t at = addr + (uint64_t)i * SECTOR_BYTES;
     if (sector_set_has(set, at >> 8)) {
+      *index = i;
       *sector_addr = at & ADDR_MASK;
       return 1;
     }
@@ -503,16 +504,23 @@ static void execute(const struct descriptor *d, struct outcome *out) {
 
   if (d->length == 0) return;
 
-  if (uses_a(d) && lowest_error_sector(&model.read_errors, d->src_a, d->length, &sector_addr)) {
+  // the failing sector with the lowest offset, source a first at equal offsets
+  uint32_t a_index = 0, b_index = 0;
+  uint64_t a_addr = 0, b_addr = 0;
+  int a_bad = uses_a(d) && lowest_error_sector(&model.read_errors, d->src_a, d->length, &a_index,
+                                               &a_addr);
+  int b_bad = uses_b(d) && lowest_error_sector(&model.read_errors, d->src_b, d->length, &b_index,
+                                               &b_addr);
+  if (a_bad && (!b_bad || a_index <= b_index)) {
     out->status = STATUS_READ_ERROR;
     out->fault_operand = OPERAND_A;
-    out->fault_addr = sector_addr;
+    out->fault_addr = a_addr;
     return;
   }
-  if (uses_b(d) && lowest_error_sector(&model.read_errors, d->src_b, d->length, &sector_addr)) {
+  if (b_bad) {
     out->status = STATUS_READ_ERROR;
     out->fault_operand = OPERAND_B;
-    out->fault_addr = sector_addr;
+    out->fault_addr = b_addr;
     return;
   }
 
@@ -531,7 +539,7 @@ static void execute(const struct descriptor *d, struct outcome *out) {
   model.undo_length = d->length;
   mpim_image_store(d->dst, d->length, result_bytes, result_known);
 
-  if (lowest_error_sector(&model.write_errors, d->dst, d->length, &sector_addr)) {
+  if (lowest_error_sector(&model.write_errors, d->dst, d->length, &a_index, &sector_addr)) {
     out->status = STATUS_WRITE_ERROR;
     out->fault_operand = OPERAND_DST;
     out->fault_addr = sector_addr;

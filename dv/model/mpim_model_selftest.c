@@ -387,9 +387,10 @@ static void test_errors_and_cancel(void) {
   sector[0] = 0x120;
   mpim_model_inject_error(sector, 0);
 
-  check(submit(&add, 1) == READ_ERROR, "read error a", 0);
+  // sector 0x105 is offset 5 of a and offset 1 of b, so b is named
+  check(submit(&add, 1) == READ_ERROR, "read error lowest offset", 0);
   record_fields(0, &seq, &status, &operand, &addr, &flags);
-  check(operand == OPERAND_A && addr == 0x10500, "read error a fault", 0);
+  check(operand == OPERAND_B && addr == 0x10500, "read error lowest offset fault", 0);
   check(mem_byte(0x18000, &known) == pattern(0x18000, 5) && known, "read error wrote nothing", 0);
   check(submit(&fill, 2) == CANCELLED, "cancelled after fault", 0);
   apb(0x00C, 2);
