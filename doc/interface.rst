@@ -283,7 +283,9 @@ Code  Status            Fault Meaning
 0xA   REGION_FAULT      yes   an operand outside the regions granted to its
                               context
 0xB   READ_ERROR        yes   a source read got an error response; the record
-                              names the lowest failing sector, A before B
+                              names the failing sector of lowest offset in its
+                              operand, source A when A and B fail at the same
+                              offset
 ===== ================= ===== ==================================================
 
 Completion records
