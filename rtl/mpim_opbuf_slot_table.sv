@@ -61,7 +61,7 @@ module mpim_opbuf_slot_table
   localparam int unsigned UseCountW = 3;
   localparam int unsigned NumLinkOperands = 2;
   localparam int unsigned NumFlushLinks = NumLinkOperands * NumRounds;
-  localparam int unsigned NumEvents = NumSubBanks + NumFlushLinks;
+  localparam int unsigned NumEvents = NumSubBanks + NumFlushLinks + 1;
   localparam int unsigned ReleaseCountW = $clog2(NumEvents + 1);
   localparam int unsigned CmdLsb = BankRoundW;
 
@@ -94,6 +94,8 @@ module mpim_opbuf_slot_table
   logic [SlotsPerBank-1:0] shift_q;
   map_key_t [SlotsPerBank-1:0] key_q;
   logic [SlotsPerBank-1:0] free_q;
+  logic [SlotsPerBank-1:0] sourced_q;
+  logic [SlotsPerBank-1:0][BankSlotW-1:0] source_q;
   logic [FreeCountW-1:0] free_count_q;
 
   // slot map, one array per operand
@@ -114,15 +116,24 @@ module mpim_opbuf_slot_table
 
   logic result_ready_valid_q;
   logic [BankSlotW-1:0] result_ready_slot_q;
+  logic result_release_q;
+  logic [BankSlotW-1:0] result_release_slot_q;
 
   logic [NumLookups-1:0] lookup_hit_q;
   logic [NumLookups-1:0][BankSlotW-1:0] lookup_slot_q;
+  logic [NumLookups-1:0] lookup_linked_q;
+  logic [NumLookups-1:0] lookup_sourced_q;
+  logic [NumLookups-1:0][BankSlotW-1:0] lookup_read_slot_q;
 
-  // allocation
+  // allocation, by the walker or by a link that needs a result slot
   logic [SlotsPerBank-1:0] alloc_onehot;
   logic alloc_fire;
   logic alloc_key_valid;
   map_key_t alloc_key;
+  logic result_fire;
+  logic take_fire;
+  map_key_t take_key;
+  map_key_t link_reader_key;
 
   assign alloc_onehot = lowest_set(free_q);
   assign alloc_ready_o = (free_count_q > FreeCountW'(SlotReserve))
@@ -131,6 +142,8 @@ module mpim_opbuf_slot_table
   assign alloc_key.operand = alloc_i.operand;
   assign alloc_key.index = {alloc_i.cmd[QueueIdxW-1:0], alloc_i.round[BankRoundW-1:0]};
   assign alloc_key_valid = key_in_range(alloc_i.cmd, alloc_i.operand, alloc_i.round);
+  assign take_fire = alloc_fire || result_fire;
+  assign take_key = result_fire ? link_reader_key : alloc_key;
 
   always_comb begin
     alloc_slot_o = '0;
@@ -163,16 +176,20 @@ module mpim_opbuf_slot_table
           index = map_idx_t'({flush_cmd_q, BankRoundW'(round)});
           link = operand * NumRounds + round;
           flush_link_valid_q[link] <= flush_valid_q && map_valid_q[operand][index]
-                                   && map_linked_q[operand][index];
-          flush_link_slot_q[link] <= map_slot_q[operand][index];
+                                   && (map_linked_q[operand][index]
+                                       || sourced_q[map_slot_q[operand][index]]);
+          flush_link_slot_q[link] <= map_linked_q[operand][index]
+                                   ? map_slot_q[operand][index]
+                                   : source_q[map_slot_q[operand][index]];
         end
       end
     end
   end
 
   always_comb begin
-    release_valid = {flush_link_valid_q, access_valid_i & ~access_write_i & access_release_i};
-    release_slot = {flush_link_slot_q, access_slot_i};
+    release_valid = {result_release_q, flush_link_valid_q,
+                     access_valid_i & ~access_write_i & access_release_i};
+    release_slot = {result_release_slot_q, flush_link_slot_q, access_slot_i};
   end
 
   always_comb begin
@@ -246,7 +263,6 @@ module mpim_opbuf_slot_table
   // in the next, where the use is taken. A slot released, flushed or left by its owner in
   // that cycle, a data-complete producer and a bank at its link cap refuse the link.
   map_key_t link_producer_key;
-  map_key_t link_reader_key;
   logic link_keys_valid;
   logic link_map_hit;
   logic [BankSlotW-1:0] link_map_slot;
@@ -310,13 +326,16 @@ module mpim_opbuf_slot_table
   // link takes no free slot.
   assign link_cap_ok = free_count_q > FreeCountW'(SlotReserve);
   assign link_done_o = link_valid_i && link_stage_q;
+  // a result slot is taken from the free list, which the walker leaves alone while it links
   assign link_ok_o = link_hit_q && link_keys_valid && link_cap_ok
                   && (state_q[link_slot_q] != SlotFree)
                   && (key_q[link_slot_q] == link_producer_key)
                   && !slot_busy[link_slot_q]
                   && (use_q[link_slot_q] != '1)
-                  && !link_complete_q[link_i.producer[QueueIdxW-1:0]];
+                  && !link_complete_q[link_i.producer[QueueIdxW-1:0]]
+                  && !(link_i.result && alloc_valid_i);
   assign link_fire = link_done_o && link_ok_o;
+  assign result_fire = link_fire && link_i.result;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,6 +352,26 @@ module mpim_opbuf_slot_table
   end
 
   assign shift_o = shift_q;
+
+  // A result slot holds a use of its source slot until the lanes have written the result, and
+  // gives it back one cycle later. A flush in that cycle gives it back through the map instead.
+  logic result_release_d;
+
+  assign result_release_d = result_ready_valid_q && sourced_q[result_ready_slot_q]
+                         && (state_q[result_ready_slot_q] == SlotSourceValid)
+                         && !flush_hit[result_ready_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_release_q <= 1'b0;
+      result_release_slot_q <= '0;
+    end else begin
+      result_release_q <= result_release_d;
+      if (result_release_d) begin
+        result_release_slot_q <= source_q[result_ready_slot_q];
+      end
+    end
+  end
 
   // slot state updates
   logic [SlotsPerBank-1:0] fill_done;
@@ -360,15 +399,15 @@ module mpim_opbuf_slot_table
                   - UseCountW'(owner_drop[slot]) + UseCountW'(link_add[slot]);
       slot_freed[slot] = ((slot_release_count[slot] != '0) || owner_drop[slot])
                       && (use_d[slot] == '0);
-      slot_update[slot] = (alloc_onehot[slot] && alloc_fire) || (slot_release_count[slot] != '0)
+      slot_update[slot] = (alloc_onehot[slot] && take_fire) || (slot_release_count[slot] != '0)
                        || fill_done[slot] || result_done[slot] || flush_hit[slot] || link_add[slot];
 
       state_d[slot] = state_q[slot];
       if (slot_kill[slot]) begin
         state_d[slot] = SlotFree;
         use_d[slot]   = '0;
-      end else if (alloc_onehot[slot] && alloc_fire) begin
-        state_d[slot] = SlotFilling;
+      end else if (alloc_onehot[slot] && take_fire) begin
+        state_d[slot] = result_fire ? SlotSourceValid : SlotFilling;
         use_d[slot]   = UseCountW'(1);
       end else if (slot_freed[slot]) begin
         state_d[slot] = SlotFree;
@@ -401,10 +440,10 @@ module mpim_opbuf_slot_table
       key_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-        if (alloc_onehot[slot] && alloc_fire) begin
-          ready_on_fill_q[slot] <= alloc_i.ready_on_fill;
-          shift_q[slot] <= (alloc_i.operand == OperandB);
-          key_q[slot] <= alloc_key;
+        if (alloc_onehot[slot] && take_fire) begin
+          ready_on_fill_q[slot] <= alloc_fire && alloc_i.ready_on_fill;
+          shift_q[slot] <= alloc_fire && (alloc_i.operand == OperandB);
+          key_q[slot] <= take_key;
         end else if (owner_drop[slot] || owner_left[slot]) begin
           key_q[slot].operand <= OperandNone;
         end
@@ -418,10 +457,27 @@ module mpim_opbuf_slot_table
       linked_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
-        if ((alloc_onehot[slot] && alloc_fire) || slot_freed[slot] || slot_kill[slot]) begin
+        if ((alloc_onehot[slot] && take_fire) || slot_freed[slot] || slot_kill[slot]) begin
           linked_q[slot] <= 1'b0;
         end else if (link_add[slot]) begin
           linked_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // a result slot's source, from its link until the result is written or its owner is flushed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sourced_q <= '0;
+      source_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
+        if (alloc_onehot[slot] && take_fire) begin
+          sourced_q[slot] <= result_fire;
+          source_q[slot] <= link_slot_q;
+        end else if (result_done[slot] || flush_hit[slot]) begin
+          sourced_q[slot] <= 1'b0;
         end
       end
     end
@@ -457,7 +513,7 @@ module mpim_opbuf_slot_table
   always_comb begin
     for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
       clear_valid_d[event_index] = event_frees[event_index]
-                                && !(alloc_fire && (alloc_key == event_key[event_index]));
+                                && !(take_fire && (take_key == event_key[event_index]));
     end
   end
 
@@ -481,9 +537,9 @@ module mpim_opbuf_slot_table
     if (!rst_ni) begin
       free_q <= '1;
       free_count_q <= FreeCountW'(SlotsPerBank);
-    end else if (alloc_fire || (freed_q != '0)) begin
-      free_q <= (free_q & ~(alloc_fire ? alloc_onehot : '0)) | freed_q;
-      free_count_q <= free_count_q - FreeCountW'(alloc_fire) + freed_count;
+    end else if (take_fire || (freed_q != '0)) begin
+      free_q <= (free_q & ~(take_fire ? alloc_onehot : '0)) | freed_q;
+      free_count_q <= free_count_q - FreeCountW'(take_fire) + freed_count;
     end
   end
 
@@ -503,10 +559,11 @@ module mpim_opbuf_slot_table
         end
       end
       for (int unsigned index = 0; index < MapDepth; index++) begin
-        map_write[operand][index] = alloc_fire && alloc_key_valid
-                                 && (alloc_key.operand == operand_e'(operand))
-                                 && (alloc_key.index == map_idx_t'(index));
-        map_link[operand][index] = link_fire && (link_reader_key.operand == operand_e'(operand))
+        map_write[operand][index] = ((alloc_fire && alloc_key_valid) || result_fire)
+                                 && (take_key.operand == operand_e'(operand))
+                                 && (take_key.index == map_idx_t'(index));
+        map_link[operand][index] = link_fire && !link_i.result
+                                && (link_reader_key.operand == operand_e'(operand))
                                 && (link_reader_key.index == map_idx_t'(index));
         map_clear[operand][index] |= (flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q)))
                                   || data_complete_i[index>>CmdLsb];
@@ -543,22 +600,29 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // lookups, map read then state read
+  // Lookups, map read then state read. A linked entry is read when its producer's result is
+  // ready, and a result slot when it is source-valid and its source's result is ready. The
+  // source of a slot is read with the map, because it stays while the slot is held.
   for (genvar port = 0; port < NumLookups; port++) begin : g_lookup
     logic entry_valid;
+    logic entry_linked;
     logic [BankSlotW-1:0] entry_slot;
     map_idx_t index;
     slot_state_e state;
+    slot_state_e read_state;
+    logic read_ready;
 
     assign index = {lookup_cmd_i[port][QueueIdxW-1:0], lookup_round_i[port][BankRoundW-1:0]};
 
     always_comb begin
-      entry_valid = 1'b0;
-      entry_slot  = '0;
+      entry_valid  = 1'b0;
+      entry_linked = 1'b0;
+      entry_slot   = '0;
       for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
         if (lookup_operand_i[port] == operand_e'(operand)) begin
           entry_valid = map_valid_q[operand][index] &&
             key_in_range(lookup_cmd_i[port], lookup_operand_i[port], lookup_round_i[port]);
+          entry_linked = map_linked_q[operand][index];
           entry_slot = map_slot_q[operand][index];
         end
       end
@@ -566,19 +630,40 @@ module mpim_opbuf_slot_table
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        lookup_hit_q[port]  <= 1'b0;
+        lookup_hit_q[port] <= 1'b0;
         lookup_slot_q[port] <= '0;
+        lookup_linked_q[port] <= 1'b0;
+        lookup_sourced_q[port] <= 1'b0;
+        lookup_read_slot_q[port] <= '0;
       end else if (lookup_valid_i[port]) begin
-        lookup_hit_q[port]  <= entry_valid;
+        lookup_hit_q[port] <= entry_valid;
         lookup_slot_q[port] <= entry_slot;
+        lookup_linked_q[port] <= entry_linked;
+        lookup_sourced_q[port] <= !entry_linked && sourced_q[entry_slot];
+        lookup_read_slot_q[port] <= (!entry_linked && sourced_q[entry_slot])
+                                  ? source_q[entry_slot] : entry_slot;
       end
     end
 
     // a slot freed after its map entry was read answers as a miss
     assign state = state_q[lookup_slot_q[port]];
+    assign read_state = state_q[lookup_read_slot_q[port]];
+
+    always_comb begin
+      if (lookup_linked_q[port]) begin
+        read_ready = (state == SlotResultReady);
+      end else if (lookup_sourced_q[port]) begin
+        read_ready = (state == SlotSourceValid) && (read_state == SlotResultReady);
+      end else begin
+        read_ready = (state == SlotSourceValid);
+      end
+    end
+
     assign lookup_rsp_o[port].hit = lookup_hit_q[port] && (state != SlotFree);
     assign lookup_rsp_o[port].slot = slot_idx_t'(lookup_slot_q[port]);
     assign lookup_rsp_o[port].state = lookup_rsp_o[port].hit ? state : SlotFree;
+    assign lookup_rsp_o[port].read_slot = slot_idx_t'(lookup_read_slot_q[port]);
+    assign lookup_rsp_o[port].read_ready = lookup_rsp_o[port].hit && read_ready;
   end
 
 endmodule

@@ -346,7 +346,8 @@ package mpim_pkg;
     logic last;
   } slot_fill_t;
 
-  // link of a reader's map entry to its producer's result slot
+  // link of a reader's map entry to its producer's result slot. A lane operation's source a
+  // also takes a fresh slot for its result (result set).
   typedef struct packed {
     cmd_idx_t cmd;
     operand_e operand;
@@ -354,6 +355,7 @@ package mpim_pkg;
     cmd_idx_t producer;
     operand_e producer_operand;
     round_t producer_round;
+    logic result;
   } slot_link_t;
 
   // sole producer of a source, fixed at accept
@@ -375,10 +377,14 @@ package mpim_pkg;
     round_t round;
   } slot_lookup_t;
 
+  // read_slot differs from slot for a lane source a linked to a producer, and read_ready tells
+  // the lanes that read_slot holds the operand
   typedef struct packed {
     logic hit;
     slot_idx_t slot;
     slot_state_e state;
+    slot_idx_t read_slot;
+    logic read_ready;
   } slot_lookup_rsp_t;
 
   typedef struct packed {
@@ -395,9 +401,11 @@ package mpim_pkg;
     beat_data_t data;
   } buf_wreq_t;
 
+  // the lanes read read_slot and write their result to slot
   typedef struct packed {
     port_idx_t bank;
     slot_idx_t slot;
+    slot_idx_t read_slot;
   } slot_ref_t;
 
   // read error summary of one queue entry

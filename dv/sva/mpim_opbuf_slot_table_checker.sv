@@ -16,13 +16,15 @@ module mpim_opbuf_slot_table_checker
   localparam int unsigned KeyW = $bits(operand_e) + MapIdxW,
   localparam int unsigned NumMapOperands = 3,
   localparam int unsigned UseCountW = 3,
-  localparam int unsigned NumEvents = NumSubBanks + 2 * NumRounds,
+  localparam int unsigned NumEvents = NumSubBanks + 2 * NumRounds + 1,
   localparam int unsigned ReleaseCountW = $clog2(NumEvents + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
 
   input logic                                  alloc_fire,
+  input logic                                  take_fire,
+  input logic                                  result_fire,
   input slot_alloc_t                           alloc_i,
   input logic                                  alloc_key_valid,
   input logic [  BankSlotW-1:0]                alloc_slot_o,
@@ -55,7 +57,11 @@ module mpim_opbuf_slot_table_checker
   input slot_link_t              link_i,
   input logic [  QueueDepth-1:0] data_complete_i,
   input logic [SlotsPerBank-1:0] linked_q,
-  input logic [SlotsPerBank-1:0] flush_hit
+  input logic [SlotsPerBank-1:0] flush_hit,
+
+  // result slots of linked lane sources
+  input logic [SlotsPerBank-1:0]                sourced_q,
+  input logic [SlotsPerBank-1:0][BankSlotW-1:0] source_q
 );
 
   default clocking @(posedge clk_i);
@@ -64,8 +70,11 @@ module mpim_opbuf_slot_table_checker
   default disable iff (!rst_ni);
 
   // allocation and fills
-  assert property (alloc_fire |-> (state_q[alloc_slot_o] == SlotFree) && free_q[alloc_slot_o])
+  assert property (take_fire |-> (state_q[alloc_slot_o] == SlotFree) && free_q[alloc_slot_o])
   else $error("allocated a slot that is not free");
+
+  assert property (!(alloc_fire && result_fire))
+  else $error("allocation and result slot of a link in one cycle");
 
   assert property (alloc_fire |-> alloc_key_valid)
   else $error("allocation key out of range");
@@ -100,13 +109,13 @@ module mpim_opbuf_slot_table_checker
   // use counts and the free list
   for (genvar slot = 0; slot < SlotsPerBank; slot++) begin : g_slot
     assert property ((state_q[slot] == SlotFree) |=> (state_q[slot] == SlotFree)
-                     || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
+                     || $past(take_fire && (alloc_slot_o == BankSlotW'(slot))))
     else $error("use added to free slot %0d without an allocation", slot);
 
     assert property ($past(flush_valid_i, 2) |-> (state_q[slot] == SlotFree)
                      || (key_q[slot][BankRoundW+:QueueIdxW] != $past(flush_cmd_i[QueueIdxW-1:0], 2))
                      || (key_q[slot][MapIdxW+:$bits(operand_e)] == OperandNone)
-                     || $past(alloc_fire && (alloc_slot_o == BankSlotW'(slot))))
+                     || $past(take_fire && (alloc_slot_o == BankSlotW'(slot))))
     else $error("slot %0d still held by a flushed command", slot);
 
     assert property (UseCountW'(slot_release_count[slot]) <= use_q[slot])
@@ -185,6 +194,13 @@ module mpim_opbuf_slot_table_checker
 
     assert property (linked_q[slot] |-> (state_q[slot] != SlotFree))
     else $error("slot %0d marked linked while free", slot);
+
+    // a result slot waits for its result, and its source slot stays held for it
+    assert property (sourced_q[slot] |-> (state_q[slot] == SlotSourceValid)
+                                         && (state_q[source_q[slot]] != SlotFree)
+                                         && (use_q[source_q[slot]] != '0)
+                                         && (source_q[slot] != BankSlotW'(slot)))
+    else $error("result slot %0d without its source slot", slot);
   end
 
 endmodule

@@ -1138,7 +1138,7 @@ module mpim_opbuf_tb;
   endtask
 
   task automatic link_request(int reader, int round, int producer, int producer_round,
-                              bit flush_producer, output bit ok);
+                              bit flush_producer, output bit ok, input bit result = 1'b0);
     bit done = 1'b0;
     ok = 1'b0;
     link_idle();
@@ -1149,6 +1149,7 @@ module mpim_opbuf_tb;
     link_req[0].producer = cmd_idx_t'(producer);
     link_req[0].producer_operand = OperandA;
     link_req[0].producer_round = round_t'(producer_round);
+    link_req[0].result = result;
     if (flush_producer) begin
       flush_valid = 1'b1;
       flush_cmd = cmd_idx_t'(producer);
@@ -1224,6 +1225,28 @@ module mpim_opbuf_tb;
     repeat (4) link_clock();
   endtask
 
+  // result-ready of one slot, and optionally a flush in the same cycle
+  task automatic link_result(int slot, int flush = -1);
+    link_idle();
+    result_ready_valid = 1'b1;
+    result_ready.bank = '0;
+    result_ready.slot = slot_idx_t'(slot);
+    if (flush >= 0) begin
+      flush_valid = 1'b1;
+      flush_cmd = cmd_idx_t'(flush);
+    end
+    link_clock();
+    link_idle();
+    repeat (4) link_clock();
+  endtask
+
+  function automatic void link_expect_read(slot_lookup_rsp_t answer, int read_slot, bit ready,
+                                           string what);
+    check(answer.hit && int'(answer.read_slot) == read_slot && answer.read_ready == ready,
+          $sformatf("link case %s: lookup hit %0b read slot %0d ready %0b, expected read slot %0d ready %0b",
+                    what, answer.hit, answer.read_slot, answer.read_ready, read_slot, ready));
+  endfunction
+
   function automatic void link_expect(slot_lookup_rsp_t answer, bit hit, int slot,
                                       slot_state_e state, string what);
     check(answer.hit == hit && (!hit || (int'(answer.slot) == slot && answer.state == state)),
@@ -1233,6 +1256,7 @@ module mpim_opbuf_tb;
 
   task automatic link_cases();
     int producer_slot;
+    int result_slot;
     int other_slot;
     int filler;
     bit ok;
@@ -1356,6 +1380,70 @@ module mpim_opbuf_tb;
     link_expect(answer, 1'b0, 0, SlotFree, "producer release after its reader left");
     link_retire(0);
 
+    // A lane source a linked with a result slot. The lanes read the producer's slot once its
+    // result is ready and write the fresh slot, and the link use ends with the reader's result.
+    link_alloc(0, 0, 1'b0, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 0, 0, 0, 1'b0, ok, 1'b1);
+    check(ok, "link case: result link refused");
+    link_lookup(1, 0, answer);
+    result_slot = int'(answer.slot);
+    check(answer.hit && answer.state == SlotSourceValid && result_slot != producer_slot,
+          "link case: result link without a fresh source-valid slot");
+    link_expect_read(answer, producer_slot, 1'b0, "result link before the producer's result");
+    link_result(producer_slot);
+    link_lookup(1, 0, answer);
+    link_expect_read(answer, producer_slot, 1'b1, "result link after the producer's result");
+    link_result(result_slot);
+    link_lookup(1, 0, answer);
+    link_expect(answer, 1'b1, result_slot, SlotResultReady, "result slot after its result");
+    link_lookup(0, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after the reader's result");
+    link_read(producer_slot, 1'b1, read_back);
+    check(read_back == written, "link case: producer data changed under a result link");
+    link_lookup(0, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer freed after the reader's result");
+    link_read(result_slot, 1'b1, read_back);
+    link_lookup(1, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "result slot freed by its writeback");
+    link_retire(0);
+    link_retire(1);
+
+    // a flushed result link gives the producer's use back once
+    link_alloc(2, 0, 1'b0, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(3, 0, 2, 0, 1'b0, ok, 1'b1);
+    check(ok, "link case: second result link refused");
+    link_flush(3);
+    link_lookup(3, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "flushed result link");
+    link_lookup(2, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotSourceValid, "producer after a result link flush");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(2, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after a result link flush");
+    link_retire(2);
+    link_retire(3);
+
+    // the reader's result and its flush in one cycle give the use back once
+    link_alloc(0, 1, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 1, 0, 1, 1'b0, ok, 1'b1);
+    check(ok, "link case: third result link refused");
+    link_lookup(1, 1, answer);
+    result_slot = int'(answer.slot);
+    link_expect_read(answer, producer_slot, 1'b1, "result link to a copy result");
+    link_result(result_slot, 1);
+    link_lookup(1, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "result slot flushed with its result");
+    link_lookup(0, 1, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after result and flush");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(0, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after result and flush");
+    link_retire(0);
+    link_retire(1);
+
     // cap: a link needs more free slots than the reserve, and linked slots do not count
     link_alloc(2, 2, 1'b1, producer_slot);
     link_fill(producer_slot, written);
@@ -1374,7 +1462,7 @@ module mpim_opbuf_tb;
 
     link_idle();
     repeat (4) link_clock();
-    check(seen_link_grant >= 5 && seen_link_refusal >= 4, "link cases not all exercised");
+    check(seen_link_grant >= 8 && seen_link_refusal >= 4, "link cases not all exercised");
     $display("links: %0d granted, %0d refused", seen_link_grant, seen_link_refusal);
     in_reset(3);
     directed = 1'b0;
