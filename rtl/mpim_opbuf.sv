@@ -322,7 +322,7 @@ module mpim_opbuf
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   always_comb begin
-    unused_fields = ^lanes_opbuf_result_ready_i.slot;
+    unused_fields = (^lanes_opbuf_result_ready_i.slot) ^ (^lanes_opbuf_result_ready_i.read_slot);
     for (int unsigned reader = 0; reader < NumReaders; reader++) begin
       unused_fields ^= ^reader_req[reader];
     end
