@@ -23,7 +23,9 @@ module mpim_lanes_lookup
   output slot_lookup_t     lookup_opbuf_req_o,
   input  logic             opbuf_lookup_ready_i,
   input  logic             opbuf_lookup_rsp_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot state serves the writeback
   input  slot_lookup_rsp_t opbuf_lookup_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // sectors whose operand is source-valid, in walk order
   output logic        lookup_dispatch_valid_o,
@@ -123,6 +125,7 @@ module mpim_lanes_lookup
   // found queue
   lookup_tag_t [FoundDepth-1:0] found_tag_q;
   slot_idx_t [FoundDepth-1:0] found_slot_q;
+  slot_idx_t [FoundDepth-1:0] found_read_slot_q;
   logic [FoundPtrW-1:0] found_write_ptr_q;
   logic [FoundPtrW-1:0] found_read_ptr_q;
   logic [FoundCntW-1:0] found_count_q;
@@ -140,8 +143,8 @@ module mpim_lanes_lookup
 
   assign grant = req_valid_q && opbuf_lookup_ready_i;
   assign rsp_expected = pending_valid_q[LastPending];
-  assign rsp_usable = opbuf_lookup_rsp_valid_i && opbuf_lookup_rsp_i.hit &&
-      (opbuf_lookup_rsp_i.state == SlotSourceValid);
+  assign rsp_usable = opbuf_lookup_rsp_valid_i && opbuf_lookup_rsp_i.hit
+                   && opbuf_lookup_rsp_i.read_ready;
 
   // a miss sends the walk back to that sector and drops every younger lookup
   assign replay = rsp_expected && !rsp_usable;
@@ -252,6 +255,7 @@ module mpim_lanes_lookup
     if (found_push) begin
       found_tag_q[found_write_ptr_q]  <= pending_tag_q[LastPending];
       found_slot_q[found_write_ptr_q] <= opbuf_lookup_rsp_i.slot;
+      found_read_slot_q[found_write_ptr_q] <= opbuf_lookup_rsp_i.read_slot;
     end
   end
 
@@ -265,5 +269,6 @@ module mpim_lanes_lookup
   assign lookup_dispatch_sector_o = found_tag_q[found_read_ptr_q].sector;
   assign lookup_dispatch_ref_o.bank = found_tag_q[found_read_ptr_q].bank;
   assign lookup_dispatch_ref_o.slot = found_slot_q[found_read_ptr_q];
+  assign lookup_dispatch_ref_o.read_slot = found_read_slot_q[found_read_ptr_q];
 
 endmodule

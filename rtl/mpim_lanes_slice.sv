@@ -98,9 +98,12 @@ module mpim_lanes_slice
   // request and operation queues
   slice_op_t skew_op;
   logic a_request_valid;
-  slot_ref_t a_request;
   logic b_request_valid;
+  // the result slot travels with the operation, the requests need the read slot alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_ref_t a_request;
   slot_ref_t b_request;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic op_valid;
   slice_op_t op;
   logic a_grant;
@@ -168,14 +171,14 @@ module mpim_lanes_slice
   assign slice_opbuf_a_rd_valid_o = a_request_valid &&
       (a_outstanding_q != ReadAheadCntW'(ReadAheadDepth));
   assign slice_opbuf_a_rd_o.bank = a_request.bank;
-  assign slice_opbuf_a_rd_o.slot = a_request.slot;
+  assign slice_opbuf_a_rd_o.slot = a_request.read_slot;
   assign slice_opbuf_a_rd_o.beat = beat_idx_t'(Slice);
   assign slice_opbuf_a_rd_o.release_use = 1'b0;
 
   assign slice_opbuf_b_rd_valid_o = b_request_valid && release_slice_b_enable_i &&
       (b_outstanding_q != ReadAheadCntW'(ReadAheadDepth));
   assign slice_opbuf_b_rd_o.bank = b_request.bank;
-  assign slice_opbuf_b_rd_o.slot = b_request.slot;
+  assign slice_opbuf_b_rd_o.slot = b_request.read_slot;
   assign slice_opbuf_b_rd_o.beat = beat_idx_t'(Slice);
   assign slice_opbuf_b_rd_o.release_use = IsReleaseSlice;
 

@@ -213,10 +213,12 @@ module mpim_lanes_checker
     return RingW'(count % RingSize);
   endfunction
 
+  // reads name the read slot, which is the producer's for a linked source a, writes the slot
   function automatic logic is_expected(longint count, longint limit, slot_ref_t expected,
                                        port_idx_t bank, slot_idx_t slot, beat_idx_t beat,
-                                       beat_idx_t slice);
-    return (count < limit) && (bank == expected.bank) && (slot == expected.slot) && (beat == slice);
+                                       beat_idx_t slice, logic read);
+    return (count < limit) && (bank == expected.bank)
+        && (slot == (read ? expected.read_slot : expected.slot)) && (beat == slice);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,7 +260,8 @@ module mpim_lanes_checker
         lanes_opbuf_rd_o[slice].bank,
         lanes_opbuf_rd_o[slice].slot,
         lanes_opbuf_rd_o[slice].beat,
-        Beat
+        Beat,
+        1'b1
     );
     assign b_expected = is_expected(
         b_reads_q[slice],
@@ -269,7 +272,8 @@ module mpim_lanes_checker
         lanes_opbuf_rd_o[BReader].bank,
         lanes_opbuf_rd_o[BReader].slot,
         lanes_opbuf_rd_o[BReader].beat,
-        Beat
+        Beat,
+        1'b1
     );
     assign write_expected = is_expected(
         writes_q[slice],
@@ -280,7 +284,8 @@ module mpim_lanes_checker
         lanes_opbuf_wr_o[slice].bank,
         lanes_opbuf_wr_o[slice].slot,
         lanes_opbuf_wr_o[slice].beat,
-        Beat
+        Beat,
+        1'b0
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
