@@ -173,11 +173,7 @@ module mpim_fetch
     assign entry_second_base[entry] = seq_cmd_table_i[entry].src_b;
     assign entry_scalar[entry] = seq_cmd_table_i[entry].scalar;
 
-    // only a copy takes source a from a link, lane operations write their result over it
-    always_comb begin
-      entry_a_producer[entry] = seq_src_producer_i[entry][0];
-      entry_a_producer[entry].home = seq_src_producer_i[entry][0].home && entry_class_q[entry].copy;
-    end
+    assign entry_a_producer[entry] = seq_src_producer_i[entry][0];
 
     assign entry_b_live[entry] = seq_src_producer_i[entry][1].valid;
     assign entry_b_offset[entry] = seq_src_producer_i[entry][1].offset;

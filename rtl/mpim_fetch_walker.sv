@@ -103,7 +103,8 @@ module mpim_fetch_walker
     logic [SectorCntW-1:0] sectors;
   } walk_hold_t;
 
-  // only source a can be linked, so source b keeps its hold range alone
+  // only source a can be linked, so source b keeps its hold range alone. A lane operation's
+  // linked source a takes a result slot in the same bank with its link.
   typedef struct packed {
     cmd_idx_t entry;
     walk_hold_t hold;
@@ -391,7 +392,8 @@ module mpim_fetch_walker
           round: round_t'(visit_round),
           producer: cur_q.a_producer.entry,
           producer_operand: cur_q.a_producer.fill ? OperandD : OperandA,
-          producer_round: round_t'(visit_producer_sector[SectorIdxW-1:PortSelW])
+          producer_round: round_t'(visit_producer_sector[SectorIdxW-1:PortSelW]),
+          result: !cur_q.ready_on_fill
       };
     end
   end

@@ -265,14 +265,28 @@ module mpim_fetch_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_fire |-> !ar_producer_writes);
 
-    // links come only from the sole producer of a copy's source a
+    // links come only from the sole producer of source a, and a lane operation's link asks for
+    // a result slot while a copy's does not
     link_from_producer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_opbuf_link_valid_o[port]
       |-> (fetch_opbuf_link_o[port].operand == OperandA)
-          && (seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode == OpCopy)
           && (fetch_opbuf_link_o[port].producer
               == seq_src_producer_i[entry_t'(fetch_opbuf_link_o[port].cmd)][0].entry));
+
+    link_result_of_lane_op :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_opbuf_link_valid_o[port]
+      |-> (fetch_opbuf_link_o[port].result
+           == op_is_lane(seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode))
+          && (op_is_lane(seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode)
+              || (seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode == OpCopy)));
+
+    // the walker allocates nothing while its link is answered, so a result slot never meets an
+    // allocation in the bank
+    link_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_opbuf_link_valid_o[port] |-> !fetch_opbuf_alloc_valid_o[port]);
 
     alloc_not_src_done :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
