@@ -322,11 +322,11 @@ module mpim_opbuf_slot_table
 
   // A link is granted only while more than SlotReserve slots are free, as for a younger
   // command's allocation, so slots held for commands younger than the oldest one still
-  // allocating never exceed SlotsPerBank - SlotReserve. Linked slots do not count, because a
-  // link takes no free slot.
+  // allocating never exceed SlotsPerBank - SlotReserve. A copy's link takes no free slot, and a
+  // lane operation's takes its result slot under the same test. The result slot comes from the
+  // free list, which the walker leaves alone while it links.
   assign link_cap_ok = free_count_q > FreeCountW'(SlotReserve);
   assign link_done_o = link_valid_i && link_stage_q;
-  // a result slot is taken from the free list, which the walker leaves alone while it links
   assign link_ok_o = link_hit_q && link_keys_valid && link_cap_ok
                   && (state_q[link_slot_q] != SlotFree)
                   && (key_q[link_slot_q] == link_producer_key)
