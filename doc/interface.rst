@@ -397,8 +397,43 @@ The following orders are free, and a test must accept either outcome:
 * The order between an APB write and host traffic is that of the cycle in
   which each takes effect.
 * A source sector whose youngest earlier writer is a queued command is
-  either read from the vault or taken from that command's result. An
-  error response injected on such a sector may therefore be seen or not.
+  either read from the vault or taken from that command's result (see
+  Forwarding). An error response injected on such a sector may therefore
+  be seen or not.
+
+Forwarding
+----------
+
+A source sector of a command R is taken from the result of an older
+command P in the operand buffer, and R issues no vault read for it, when
+all of the following hold:
+
+* The source is source A of a COPY, or source A of an integer or
+  floating-point operation. Source B is never forwarded.
+* When R is accepted, P is still in the command queue, has not been
+  cancelled or faulted, is not data-complete, and is the only command in
+  the queue with a non-zero LENGTH whose destination range overlaps R's
+  source range, apart from commands that have not run (an accept-time
+  fault, CONTEXT_DISABLED or CANCELLED) and are already data-complete. No
+  host write that R must wait for overlaps R's operands.
+* P writes the whole sector, that is, the sector is not a partial last
+  sector of P's destination.
+* P's result for the sector lies in the sector's own port. This holds for
+  a FILL, and for every other opcode when P's source A address and
+  destination address are equal modulo ``NumPorts * 256`` bytes (8 KiB).
+* P is not yet data-complete when R's fetch reaches the sector. A test
+  can ensure this by keeping P from becoming data-complete, for example by
+  holding one of P's write responses or the read of an older command's
+  source, which holds P's writes.
+* The buffer bank of the sector's port has more than ``SlotReserve``
+  (6) free slots when the link is checked, and fewer than six later
+  commands have already taken the same result sector. A test whose queued
+  commands hold fewer than ``SlotsPerBank - SlotReserve`` (26) operand
+  sectors on each port always meets this condition.
+
+Every other source sector whose youngest earlier writer is a queued
+command is read from the vault after that command is data-complete. R's
+result is the same either way.
 
 Model-checked ordering
 ----------------------

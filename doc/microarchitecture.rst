@@ -68,15 +68,19 @@ For each command the slots are:
 ========== ======================================= ==========================
 Opcode     Slots allocated                         Released by
 ========== ======================================= ==========================
-COPY       A sector ``i`` in A's bank              writeback of D sector ``i``
+COPY       A sector ``i`` in A's bank, none when   writeback of D sector ``i``
+           source A is linked
 FILL       D sector ``i`` in D's bank              writeback of D sector ``i``
-lane op    A sector ``i`` in A's bank              writeback of D sector ``i``
+lane op    A sector ``i`` in A's bank, or a result writeback of D sector ``i``
+           slot there when source A is linked
 lane op    B sector ``i`` in B's bank (vector B)   lanes, after reading it
 ========== ======================================= ==========================
 
 A lane result overwrites its A slot in place, so the writeback of D sector
 ``i`` reads the A slot of sector ``i``, wherever that bank is, except for
-FILL, whose slot is in D's own bank.
+FILL, whose slot is in D's own bank. When source A of a lane operation is
+linked, the A map entry names the result slot, which the link allocates in
+the same bank, and the lanes read the producer's slot instead.
 
 Fetch
 -----
@@ -209,13 +213,14 @@ Lanes
 
 ``mpim_lanes`` walks the lane commands in order and their sectors in index
 order, one sector per cycle at best. For each sector it looks up the A
-slot (and the B slot for vector B) and waits until both are SOURCE_VALID.
+slot (and the B slot for vector B) and waits until both answer
+``read_ready``, which for a slot of its own means SOURCE_VALID.
 The lookup walker reduces each entry to the 12 bits it needs (wanted, last
 sector, bank base) before its selection. It then hands the sector to slice
 0, and slice ``k`` handles beat ``k`` one cycle after slice ``k - 1``. Each
-slice reads its A and B beats into a read-ahead FIFO of
-``BufReadLatency + 2`` beats, computes, and writes the result beat back
-into the A slot at the same beat. Lane read requester ``k`` is slice
+slice reads its A and B beats from the answer's ``read_slot`` into a
+read-ahead FIFO of ``BufReadLatency + 2`` beats, computes, and writes the
+result beat back into the A slot at the same beat. Lane read requester ``k`` is slice
 ``k``'s A read and requester ``NumLaneSlices + k`` its B read. The B read of
 the last beat carries ``release_use``. When all eight result beats of a
 sector are written, the lanes raise ``lanes_opbuf_result_ready``. Every
@@ -308,32 +313,60 @@ Field          Meaning
 
 At source sector ``i`` the walker forms ``j = i + offset``. A sector with
 no live producer, or with ``j`` outside the producer's destination, is
-allocated and read at once. Source A of a COPY with ``j < whole`` and
-``home`` set raises a link request. Every other sector with ``j`` in range
-waits until the producer is data-complete and then reads memory, and so
-does a refused link.
+allocated and read at once. Source A of a COPY or of a lane operation with
+``j < whole`` and ``home`` set raises a link request. Every other sector
+with ``j`` in range waits until the producer is data-complete and then
+reads memory, and so does a refused link.
 
 ================================================ =============================
 Source sector                                    Outcome
 ================================================ =============================
 no live producer, or outside its destination     read at once
-COPY source A, whole producer sector, ``home``   link, or wait if refused
+source A, whole producer sector, ``home``        link, or wait if refused
 producer's partial last sector                   wait, then read memory
-lane operation source A or B                     wait, then read memory
+lane operation source B                          wait, then read memory
 producer's result in another bank                wait, then read memory
 two or more older writers, or a host wait        whole command waits
 ================================================ =============================
 
-Lane operations are not linked. The lanes write results over their A slot,
-so a linked A needs a fresh result slot, and a linked B would need the
-producer's sub-bank mapping on the lane B port. A linked sector counts as
-read for ``fetch_seq_src_done`` and for the hazard filter. The reader's
-writeback waits for RESULT_READY like any COPY (DR1). A read error of the
-producer holds the frontier at the producer and cancels the reader, which
-then writes nothing.
+The lanes write a result over their A slot, so a linked source A of a lane
+operation gets a result slot of its own. The slot table allocates it in the
+cycle in which it grants the link, in the reader's bank, which is also the
+producer's, without a fill and in SOURCE_VALID. It records the producer's
+slot as the result slot's source, and the reader's A map entry names the
+result slot. A lookup of that entry answers with the result slot and, as
+``read_slot``, the producer's slot. The lanes take the sector once the
+result slot is SOURCE_VALID and the producer's slot RESULT_READY (DR1),
+read their A beats from the producer's slot without ``release_use``, and
+write the result into the result slot. The result slot holds one use of its
+source, which the slot table gives back one cycle after the result slot
+becomes RESULT_READY. A flush of the reader kills the result slot and gives
+the use back through its map entry, and a result and a flush in one cycle
+give it back once. The writeback reads the result slot as any A slot.
+
+Source B is not linked. The lanes end a B use with the ``release_use`` of
+their last B read, which names only the slot, so a flush of a cancelled
+reader could not tell whether the B link use of a sector was already given
+back. A linked sector counts as read for ``fetch_seq_src_done`` and for the
+hazard filter. The reader's writeback waits for RESULT_READY like any COPY
+(DR1). A read error of the producer holds the frontier at the producer and
+cancels the reader, which then writes nothing.
+
+A lookup answers with ``read_ready``, which the lanes use in place of the
+state:
+
+======================== ===================== ================================
+Map entry                ``read_slot``          ``read_ready``
+======================== ===================== ================================
+own slot                 the slot              slot SOURCE_VALID
+linked (COPY source A)   the producer's slot   slot RESULT_READY
+result slot              the producer's slot   result slot SOURCE_VALID and
+                                               producer's slot RESULT_READY
+======================== ===================== ================================
 
 The link request (``fetch_opbuf_link``) names the reader's map key
-(command, A, round) and the producer's (command, A or D for a FILL, round).
+(command, A, round), the producer's (command, A or D for a FILL, round) and
+``result``, set for a lane operation.
 It is held until ``opbuf_fetch_link_done``, one cycle after the request.
 The producer's map entry is read in the request cycle, and in the next
 cycle the link is granted (``opbuf_fetch_link_ok``) only if the slot is
@@ -341,12 +374,15 @@ allocated and still carries the producer's key, no release, flush or
 departure of its owner touches the slot in that cycle, the producer was not
 data-complete in the cycle before, the slot has fewer than seven uses, and the bank has more
 than ``SlotReserve`` free slots, the same test as an allocation without
-``use_reserve``. A link takes no free slot, so the free slots never fall
-below the reserve through links, and the oldest command still allocating
-keeps the reserve. A granted link adds a use, marks the slot linked and writes the
-reader's map entry with a linked flag. A lookup of that entry answers with
-the producer's slot and state, and the reader's read with ``release_use``
-ends its use.
+``use_reserve``. A link with ``result`` is also refused while the walker
+requests an allocation, which the walker never does while it links. A COPY
+link takes no free slot and a lane link takes one while more than the
+reserve is free, so links never reach the reserve, and the oldest command
+still allocating keeps it. A granted link adds a use and marks the slot
+linked. A COPY link writes the reader's map entry with a linked flag, a
+lookup of that entry answers with the producer's slot and state, and the
+reader's read with ``release_use`` ends its use. A lane link writes the
+reader's map entry with its result slot as described above.
 
 A flush of an owner frees its slots as before, except a linked slot, from
 which it takes only the owner's use. A linked slot whose owner is flushed
