@@ -23,7 +23,7 @@ First review
      - FADD D = A + B, then FADD E = D + C. E reads the linked slot while it still holds A, because results are written in place. A COPY of D behind the FADD does the same.
      - high
      - A slot has a RESULT_READY state set by the last result beat. Linked readers and the writeback wait for it.
-     - ``dependent_chains`` (lane op to lane op, lane op to COPY, COPY to lane op) passes by the waiting rule. The link part is not built.
+     - ``dependent_chains`` (lane op to lane op, lane op to COPY, COPY to lane op), with source A of COPY and lane operations linked and source B waiting. The slot table checker asserts that a result slot's source stays held.
    * - DR2
      - FILL of 128 B at D, then COPY of 256 B from D. A link to the FILL slot copies the pattern over bytes 128 to 255.
      - high
@@ -324,8 +324,8 @@ amendments above.
    * - TA9
      - A forwarded lane operand would be read from the producer's slot with the B sub-bank mapping, or overwritten by the reader's own result when it is source A.
      - high
-     - Only source A of a COPY is linked. Lane operations wait for the producer to be data-complete.
-     - ``link_held_producer``, ``forward_hold``, ``make test-opbuf``.
+     - Source A of a lane operation is linked with a result slot of its own in the same bank, and the lanes read the producer's slot with the A mapping. Source B is not linked and waits for the producer to be data-complete.
+     - ``link_held_producer``, ``forward_hold``, ``forward_link``, ``make test-opbuf`` (result link cases).
    * - TA10
      - A flushed producer would free a slot that a younger reader still links, and the slot could be reallocated under the reader's map entry.
      - high

@@ -193,12 +193,13 @@ Each line is a missing feature, a failing test kept in the suite, a
 missed target or a weakness found by reasoning. The failing tests are also
 listed in `dv/tests/known_issues.txt`.
 
-- Lane operations do not take a source from an older command's result in
-  the buffer, and a COPY links only when the producer's result lies in
-  the reader's bank. Such sources wait until the producer is
-  data-complete and read memory, which is correct but serializes
-  dependent lane operations. A linked lane source needs a fresh result
-  slot (source A) or the producer's sub-bank mapping on the lane B port.
+- Source B of a lane operation is never taken from an older command's
+  result in the buffer, and source A links only when the producer's
+  result lies in the reader's bank. Such sources wait until the producer
+  is data-complete and read memory, which is correct but serializes
+  dependent lane operations through source B. The lanes end a B use by
+  slot alone, so a flush could not tell whether a linked B use was
+  already given back.
 - The link cap refuses a link while a bank has only its reserve free, also
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap, with a cap on the
