@@ -427,9 +427,11 @@ all of the following hold:
   source, which holds P's writes.
 * The buffer bank of the sector's port has more than ``SlotReserve``
   (6) free slots when the link is checked, and fewer than six later
-  commands have already taken the same result sector. A test whose queued
-  commands hold fewer than ``SlotsPerBank - SlotReserve`` (26) operand
-  sectors on each port always meets this condition.
+  commands have already taken the same result sector. Counted per port
+  as one slot for every source sector and FILL destination sector of the
+  queued commands and two for every linked source sector, a test that
+  stays below ``SlotsPerBank - SlotReserve`` (26) slots always meets this
+  condition.
 
 Every other source sector whose youngest earlier writer is a queued
 command is read from the vault after that command is data-complete. R's
