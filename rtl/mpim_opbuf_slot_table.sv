@@ -187,8 +187,9 @@ module mpim_opbuf_slot_table
   end
 
   always_comb begin
-    release_valid = {result_release_q, flush_link_valid_q,
-                     access_valid_i & ~access_write_i & access_release_i};
+    release_valid = {
+      result_release_q, flush_link_valid_q, access_valid_i & ~access_write_i & access_release_i
+    };
     release_slot = {result_release_slot_q, flush_link_slot_q, access_slot_i};
   end
 
@@ -470,12 +471,12 @@ module mpim_opbuf_slot_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sourced_q <= '0;
-      source_q <= '0;
+      source_q  <= '0;
     end else begin
       for (int unsigned slot = 0; slot < SlotsPerBank; slot++) begin
         if (alloc_onehot[slot] && take_fire) begin
           sourced_q[slot] <= result_fire;
-          source_q[slot] <= link_slot_q;
+          source_q[slot]  <= link_slot_q;
         end else if (result_done[slot] || flush_hit[slot]) begin
           sourced_q[slot] <= 1'b0;
         end
