@@ -1,4 +1,4 @@
-// copy readers of a producer whose result lies in the reader's own bank
+// copy and lane readers of a producer whose result lies in the reader's own bank
 localparam int unsigned LinkHoldCycles = 1500;
 
 typedef enum int {
@@ -55,10 +55,10 @@ task automatic test_forward_link();
     wait_idle();
     reads_seen = engine_reads_of(d, sectors);
 
-    // every whole producer sector of a copy reader links, every other sector reads memory
+    // every whole producer sector read as source a links, every other sector reads memory
     case (kind)
       LinkPartial: expected_reads = 1;
-      LinkOtherBank, LinkLaneReader: expected_reads = reader_sectors;
+      LinkOtherBank: expected_reads = reader_sectors;
       default: expected_reads = 0;
     endcase
     $display("round %s: %0d of %0d reader sectors read from the vault (%0d while held)",
