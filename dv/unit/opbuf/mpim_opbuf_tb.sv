@@ -157,7 +157,13 @@ module mpim_opbuf_tb;
 
   // writeback readers own a result slot until its last beat is read
   int wb_claim[NumPorts];
-  int wb_claim_beat[NumPorts];
+  logic [Beats-1:0] wb_claim_read[NumPorts];
+
+  // writeback reservation per bank: round-robin over the ports valid in the
+  // previous cycle, with the sub-bank that the reserved read will name
+  int wb_last[NumBanks];
+  int wb_reserved[NumBanks];
+  int wb_owned[NumBanks];
   bit wb_lookup_hold[NumPorts];
   slot_lookup_t wb_lookup_held[NumPorts];
 
@@ -198,7 +204,9 @@ module mpim_opbuf_tb;
   int seen_key_reuse;
   int seen_fill_backpressure;
   int seen_fill_blocked;
-  int seen_wb_lost_to_fill;
+  int seen_fill_behind_wb;
+  int seen_wb_withdrawn;
+  int seen_wb_moved;
   int seen_flush;
   int seen_flush_kill;
   int seen_port_conflict;
@@ -253,6 +261,9 @@ module mpim_opbuf_tb;
       model_last_freed_key[bank] = -1;
       model_skid[bank].delete();
       fill_hold[bank] = 1'b0;
+      wb_last[bank] = -1;
+      wb_reserved[bank] = -1;
+      wb_owned[bank] = -1;
     end
     for (int port = 0; port < NumPorts; port++) begin
       wb_claim[port] = -1;
@@ -446,6 +457,23 @@ module mpim_opbuf_tb;
     return 1'b0;
   endfunction
 
+  // the next unread beat, now and then another unread one, so that a reserved
+  // request can name a different sub-bank at its grant
+  function automatic int wb_beat(int port);
+    int first = -1;
+    int other[$];
+    for (int beat = 0; beat < Beats; beat++) begin
+      if (!wb_claim_read[port][beat]) begin
+        if (first < 0) first = beat;
+        else other.push_back(beat);
+      end
+    end
+    if (other.size() != 0 && chance(8)) begin
+      return other[$urandom_range(other.size() - 1)];
+    end
+    return first;
+  endfunction
+
   // drive one cycle of requests from the model
   task automatic drive();
     gather();
@@ -562,18 +590,19 @@ module mpim_opbuf_tb;
       if (wb_claim[port] < 0 && wb_read_cands.size() != 0 && chance(rate_wb)) begin
         int ref_id = pick(wb_read_cands);
         wb_claim[port] = ref_id;
-        wb_claim_beat[port] = 0;
+        wb_claim_read[port] = '0;
         wb_claimed[ref_id] = 1'b1;
         gather_wb_remove(ref_id);
       end
       wb_rd_valid[port] = 1'b0;
       wb_rd[port] = '0;
       if (wb_claim[port] >= 0) begin
+        int beat = wb_beat(port);
         wb_rd_valid[port] = chance(80);
         wb_rd[port].bank = port_idx_t'(wb_claim[port] / NumSlots);
         wb_rd[port].slot = slot_idx_t'(wb_claim[port] % NumSlots);
-        wb_rd[port].beat = beat_idx_t'(wb_claim_beat[port]);
-        wb_rd[port].release_use = (wb_claim_beat[port] == Beats - 1);
+        wb_rd[port].beat = beat_idx_t'(beat);
+        wb_rd[port].release_use = ((wb_claim_read[port] | (1 << beat)) == AllBeats);
       end
       if (!wb_lookup_hold[port] && chance(rate_lookup)) begin
         wb_lookup_hold[port] = 1'b1;
@@ -707,15 +736,21 @@ module mpim_opbuf_tb;
       flush_sel = -1;
     end
 
-    // lane accesses: one per port kind and bank, write then a then b on a sub-bank
+    // lane accesses: one per port kind and bank, write then a then b on a sub-bank, none on
+    // the sub-bank reserved for the writeback
     for (int bank = 0; bank < NumBanks; bank++) begin
       int wanted[3] = '{0, 0, 0};
       int granted[3] = '{0, 0, 0};
       int granted_sub[3] = '{-1, -1, -1};
+      bit wanted_owned[3] = '{0, 0, 0};
       for (int sub = 0; sub < NumSubBanks; sub++) lane_taken[bank][sub] = 0;
       for (int writer = 0; writer < NumLaneSlices; writer++) begin
         if (lane_wr_valid[writer] && int'(lane_wr[writer].bank) == bank) begin
           wanted[0]++;
+          if (sub_of(bank, int'(lane_wr[writer].slot), int'(lane_wr[writer].beat))
+              == wb_owned[bank]) begin
+            wanted_owned[0] = 1'b1;
+          end
           if (lane_wr_ready[writer]) begin
             granted[0]++;
             granted_sub[0] = sub_of(bank, int'(lane_wr[writer].slot), int'(lane_wr[writer].beat));
@@ -726,6 +761,10 @@ module mpim_opbuf_tb;
         int kind = 1 + reader / NumLaneSlices;
         if (lane_rd_valid[reader] && int'(lane_rd[reader].bank) == bank) begin
           wanted[kind]++;
+          if (sub_of(bank, int'(lane_rd[reader].slot), int'(lane_rd[reader].beat))
+              == wb_owned[bank]) begin
+            wanted_owned[kind] = 1'b1;
+          end
           if (lane_rd_ready[reader]) begin
             granted[kind]++;
             granted_sub[kind] = sub_of(bank, int'(lane_rd[reader].slot), int'(lane_rd[reader].beat));
@@ -733,15 +772,22 @@ module mpim_opbuf_tb;
         end
       end
       if (wanted[1] > 1 || wanted[2] > 1) seen_port_conflict++;
-      check(granted[0] == (wanted[0] != 0 ? 1 : 0) && granted[1] <= 1 && granted[2] <= 1,
+      if (wanted_owned[0] || wanted_owned[1] || wanted_owned[2]) seen_class_conflict++;
+      check(granted[0] <= 1 && granted[1] <= 1 && granted[2] <= 1,
             $sformatf("bank %0d lane grants write %0d a %0d b %0d", bank, granted[0], granted[1],
                       granted[2]));
-      check(granted[1] != 0 || wanted[1] == 0 || granted[0] != 0,
+      check(granted[0] != 0 || wanted[0] == 0 || wanted_owned[0],
+            $sformatf("bank %0d lane write port idle", bank));
+      check(granted[1] != 0 || wanted[1] == 0 || wanted[0] != 0 || wanted_owned[1],
             $sformatf("bank %0d lane a port idle", bank));
-      check(granted[2] != 0 || wanted[2] == 0 || granted[0] != 0 || granted[1] != 0,
+      check(granted[2] != 0 || wanted[2] == 0 || wanted[0] != 0 || wanted[1] != 0
+              || wanted_owned[2],
             $sformatf("bank %0d lane b port idle", bank));
       for (int kind = 0; kind < 3; kind++) begin
         if (granted[kind] != 0) begin
+          check(granted_sub[kind] != wb_owned[bank], $sformatf(
+                "bank %0d lane port %0d took sub-bank %0d reserved for the writeback", bank, kind,
+                granted_sub[kind]));
           check(lane_taken[bank][granted_sub[kind]] == 0, $sformatf(
                 "bank %0d sub-bank %0d granted to two lane ports", bank, granted_sub[kind]));
           lane_taken[bank][granted_sub[kind]] = 1;
@@ -759,7 +805,8 @@ module mpim_opbuf_tb;
       end
     end
 
-    // the buffered fill at the head takes its sub-bank unless a lane access has it
+    // the buffered fill at the head takes its sub-bank unless a lane access or the writeback
+    // reservation has it
     for (int bank = 0; bank < NumBanks; bank++) begin
       head_sub[bank] = -1;
       if (model_skid[bank].size() != 0) begin
@@ -770,6 +817,8 @@ module mpim_opbuf_tb;
           head_sub[bank] = sub_of(bank, head.slot, head.beat);
           if (lane_taken[bank][head_sub[bank]] != 0) begin
             seen_fill_blocked++;
+          end else if (head_sub[bank] == wb_owned[bank]) begin
+            seen_fill_behind_wb++;
           end else begin
             void'(model_skid[bank].pop_front());
             model_data[bank][head.slot][head.beat] = head.data;
@@ -785,25 +834,42 @@ module mpim_opbuf_tb;
       end
     end
 
-    // writeback reads, one per bank, after lanes and fills
+    // writeback reads, granted only to the reserved port on the reserved sub-bank
     for (int bank = 0; bank < NumBanks; bank++) begin
-      int granted = 0;
+      int next_reserved = -1;
+      int next_owned = -1;
+      if (wb_reserved[bank] >= 0) begin
+        int port = wb_reserved[bank];
+        if (!wb_rd_valid[port] || int'(wb_rd[port].bank) != bank) begin
+          seen_wb_withdrawn++;
+        end else if (sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat))
+                     != wb_owned[bank]) begin
+          seen_wb_moved++;
+        end
+      end
       for (int port = 0; port < NumPorts; port++) begin
         if (wb_rd_valid[port] && int'(wb_rd[port].bank) == bank) begin
           int sub = sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat));
-          if (wb_rd_ready[port]) begin
-            granted++;
-            check(lane_taken[bank][sub] == 0 && head_sub[bank] != sub, $sformatf(
-                  "bank %0d writeback read took sub-bank %0d from a lane access or a fill", bank,
-                  sub));
-          end else if (lane_taken[bank][sub] != 0) begin
-            seen_class_conflict++;
-          end else if (head_sub[bank] == sub) begin
-            seen_wb_lost_to_fill++;
-          end
+          bit expected = (port == wb_reserved[bank]) && (sub == wb_owned[bank]);
+          check(wb_rd_ready[port] == expected, $sformatf(
+                "bank %0d writeback read %0d ready %0b, expected %0b (reserved %0d, sub-bank %0d)",
+                bank, port, wb_rd_ready[port], expected, wb_reserved[bank], wb_owned[bank]));
         end
       end
-      check(granted <= 1, $sformatf("bank %0d granted %0d writeback reads", bank, granted));
+
+      // next reservation, the first requester after the last one reserved
+      for (int step = 1; step <= NumPorts; step++) begin
+        int port = (wb_last[bank] + step) % NumPorts;
+        if (wb_rd_valid[port] && int'(wb_rd[port].bank) == bank) begin
+          int sub = sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat));
+          next_reserved = port;
+          next_owned = (sub + (wb_rd_ready[port] ? 1 : 0)) % NumSubBanks;
+          break;
+        end
+      end
+      if (next_reserved >= 0) wb_last[bank] = next_reserved;
+      wb_reserved[bank] = next_reserved;
+      wb_owned[bank] = next_owned;
     end
 
     // reads, data as of the grant
@@ -844,8 +910,8 @@ module mpim_opbuf_tb;
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (wb_rd_ready[port]) begin
-        wb_claim_beat[port]++;
-        if (wb_claim_beat[port] == Beats) wb_claim[port] = -1;
+        wb_claim_read[port][wb_rd[port].beat] = 1'b1;
+        if (wb_claim_read[port] == AllBeats) wb_claim[port] = -1;
       end
     end
 
@@ -1435,7 +1501,9 @@ module mpim_opbuf_tb;
 
     check(seen_fill_backpressure > 0, "fill backpressure not exercised");
     check(seen_fill_blocked > 0, "fill behind a lane access not exercised");
-    check(seen_wb_lost_to_fill > 0, "writeback read behind a fill not exercised");
+    check(seen_fill_behind_wb > 0, "fill behind the writeback reservation not exercised");
+    check(seen_wb_withdrawn > 0, "withdrawn writeback reservation not exercised");
+    check(seen_wb_moved > 0, "writeback request off its reserved sub-bank not exercised");
     check(seen_flush > 0, "flush not exercised");
     check(seen_flush_kill > 0, "flush of a buffered fill not exercised");
     check(seen_port_conflict > 0, "two lane requests for one bank port not exercised");
@@ -1451,9 +1519,11 @@ module mpim_opbuf_tb;
         seen_full_refusal, seen_reserve_refusal, seen_reserve_grant, seen_multi_free,
         seen_lookup_hit, seen_class_conflict, seen_key_reuse);
     $display(
-        "fills: backpressure %0d blocked %0d, writeback behind fill %0d, flushes %0d killed %0d, port conflicts %0d",
-        seen_fill_backpressure, seen_fill_blocked, seen_wb_lost_to_fill, seen_flush,
+        "fills: backpressure %0d blocked %0d, behind writeback %0d, flushes %0d killed %0d, port conflicts %0d",
+        seen_fill_backpressure, seen_fill_blocked, seen_fill_behind_wb, seen_flush,
         seen_flush_kill, seen_port_conflict);
+    $display("writeback reservations: withdrawn %0d, request moved %0d", seen_wb_withdrawn,
+             seen_wb_moved);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
