@@ -2,19 +2,19 @@
 -- values are versions: the number of the arrival that wrote a sector
 
 const
-  -- arrivals: 0 any command, 1 the four commands of scripted() with one write
-  -- outstanding per port
+  -- arrivals: 0 any command, 1 to 4 the commands of scripted()
   Script: 0;
 
   NumPorts: 2;
   NumSlots: 3;
   Reserve: 1;
-  QueueDepth: 2 + 2 * Script;
-  NumCmds: 3 + Script;
+  QueueDepth: 3 + (Script = 1 ? 1 : 0);
+  NumCmds: 3 + (Script = 1 ? 1 : 0);
   NumSectors: 4;
   MaxLen: 2;
+  LaneMaxLen: 1;
   NumTags: 1;
-  WriteDepth: 2 - Script;
+  WriteDepth: 1;
 
   -- link cap: 0 none, 1 more free slots than the reserve plus the linked
   -- slots, 2 at most NumSlots - Reserve slots held for commands younger than
@@ -26,24 +26,58 @@ const
   -- only while it is not data-complete
   ProducerRule: 1;
 
+  -- links of lane operations: 0 none, only source A of a COPY links,
+  -- 1 sources A and B of a lane operation link too
+  LaneLinks: 1;
+
+  -- fresh result slot of a linked source A: 0 never takes the reserve,
+  -- 1 takes it when its command is the oldest one still allocating, 2 always
+  FreshRule: 1;
+
+  -- fresh result slot requested: 0 right after the link of A, 1 after the
+  -- visit of B at the same index
+  FreshOrder: 0;
+
+  -- bank of the fresh result slot: 0 source A's bank, which is the walker's
+  -- own, 1 the destination's bank
+  FreshBank: 0;
+
+  -- a link is refused when in the same cycle: 0 a writeback read ends a use
+  -- of its slot, 1 a writeback read or the lanes end a use of its slot
+  RefuseRule: 1;
+
+  -- a linked source is read by the lanes: 0 once its slot holds data,
+  -- 1 once its slot is result-ready
+  ReadyRule: 1;
+
 type
   port_t: 0 .. NumPorts - 1;
-  slot_t: 0 .. NumSlots - 1;
+  -- slots of a bank are interchangeable, so states that differ only in slot
+  -- numbering are explored once
+  slot_t: scalarset (NumSlots);
   sector_t: 0 .. NumSectors - 1;
   cmd_t: 1 .. NumCmds;
   ptr_t: 1 .. NumCmds + 1;
   count_t: 0 .. NumCmds;
   version_t: 0 .. NumCmds;
   index_t: 0 .. MaxLen - 1;
-  visit_t: 0 .. MaxLen;
   len_t: 1 .. MaxLen;
+  -- visits of a command: 3 * index + position; kind 0 source A, 1 fresh
+  -- result slot, 2 source B
+  visit_t: 0 .. 3 * MaxLen;
+  kind_t: 0 .. 2;
   tag_t: 0 .. NumTags - 1;
-  uses_t: 0 .. NumCmds + 1;
+  uses_t: 0 .. 2 * NumCmds + 1;
   free_t: 0 .. NumSlots;
   fifo_t: 0 .. WriteDepth;
+  -- releases of one cycle: a writeback read per port, then lane A and lane B
+  release_t: 0 .. NumPorts + 1;
+
+  mask_t: array [cmd_t] of boolean;
 
   op_t: enum { Copy, Lane };
-  state_t: enum { SlotFree, SlotFilling, SlotSourceValid, SlotResultReady };
+  operand_t: enum { OperandA, OperandResult, OperandB };
+  state_t: enum { SlotFree, SlotFilling, SlotResultPending, SlotSourceValid, SlotResultReady };
   source_t: enum { SrcWait, SrcReading, SrcLinked, SrcInSlot };
 
   -- owner 0 is a dropped key: the owner has left and only link uses remain
@@ -52,6 +86,7 @@ type
     uses: uses_t;
     version: version_t;
     owner: count_t;
+    operand: operand_t;
     index: index_t;
     linked: boolean;
     reader: count_t;
@@ -65,13 +100,20 @@ type
   cmd_rec: record
     op: op_t;
     a: sector_t;
+    b: sector_t;
     d: sector_t;
     len: len_t;
-    producer: count_t;
+    producer_a: count_t;
+    producer_b: count_t;
     waits: array [cmd_t] of boolean;
-    expect: array [index_t] of version_t;
-    src: array [index_t] of source_t;
-    data: array [index_t] of ref_rec;
+    expect_a: array [index_t] of version_t;
+    expect_b: array [index_t] of version_t;
+    src_a: array [index_t] of source_t;
+    src_b: array [index_t] of source_t;
+    fresh: array [index_t] of boolean;
+    a_ref: array [index_t] of ref_rec;
+    b_ref: array [index_t] of ref_rec;
+    result_ref: array [index_t] of ref_rec;
     written: array [index_t] of boolean;
     seen_complete: boolean;
   end;
@@ -80,6 +122,7 @@ type
     busy: boolean;
     cmd: count_t;
     index: index_t;
+    operand: operand_t;
   end;
 
   write_rec: record
@@ -104,6 +147,9 @@ var
   wb_visit: array [port_t] of visit_t;
   lane_ptr: ptr_t;
   lane_index: index_t;
+  -- sector between the lanes' operand read and their result write
+  flight_cmd: count_t;
+  flight_index: index_t;
   memory: array [sector_t] of version_t;
   golden: array [sector_t] of version_t;
 
@@ -117,11 +163,57 @@ begin
   return (s + i) % NumSectors;
 end;
 
--- first index at or after start of an operand based at s that lives on port p
-function next_visit(c: cmd_t; s: sector_t; start: visit_t; p: port_t): visit_t;
+function visit_kind(v: visit_t): kind_t;
+begin
+  if FreshOrder = 1 & v % 3 != 0 then
+    return 3 - v % 3;
+  else
+    return v % 3;
+  endif;
+end;
+
+-- walker port of a fetch visit; the fresh slot is requested by A's walker
+function visit_port(c: cmd_t; v: visit_t): port_t;
+begin
+  if visit_kind(v) = 2 then
+    return port_of(cmds[c].b, v / 3);
+  else
+    return port_of(cmds[c].a, v / 3);
+  endif;
+end;
+
+function visit_work(c: cmd_t; v: visit_t): boolean;
+var i: index_t;
+begin
+  if v / 3 >= cmds[c].len then
+    return false;
+  endif;
+  i := v / 3;
+  switch visit_kind(v)
+  case 0: return true;
+  case 1: return cmds[c].op = Lane & cmds[c].src_a[i] = SrcLinked & !cmds[c].fresh[i];
+  else return cmds[c].op = Lane;
+  endswitch;
+end;
+
+-- first fetch visit at or after start on port p
+function next_visit(c: cmd_t; start: visit_t; p: port_t): visit_t;
+begin
+  for v: visit_t do
+    if v >= start & v < 3 * MaxLen then
+      if visit_work(c, v) & visit_port(c, v) = p then
+        return v;
+      endif;
+    endif;
+  endfor;
+  return 3 * MaxLen;
+end;
+
+-- first destination index at or after start on port p
+function next_write(c: cmd_t; start: visit_t; p: port_t): visit_t;
 begin
   for i: index_t do
-    if i >= start & i < cmds[c].len & port_of(s, i) = p then
+    if i >= start & i < cmds[c].len & port_of(cmds[c].d, i) = p then
       return i;
     endif;
   endfor;
@@ -166,6 +258,16 @@ end;
 function home(c: cmd_t): boolean;
 begin
   return port_of(cmds[c].a, 0) = port_of(cmds[c].d, 0);
+end;
+
+-- the key under which a producer's result for index j is held
+function result_operand(c: cmd_t; j: index_t): operand_t;
+begin
+  if cmds[c].op = Lane & cmds[c].src_a[j] = SrcLinked then
+    return OperandResult;
+  else
+    return OperandA;
+  endif;
 end;
 
 function source_wait(c: cmd_t): boolean;
@@ -228,10 +330,21 @@ begin
   endif;
 end;
 
+function fresh_ok(b: port_t; c: cmd_t; oldest: ptr_t): boolean;
+begin
+  if FreshRule = 0 then
+    return free_slots(b) > Reserve;
+  elsif FreshRule = 1 then
+    return free_slots(b) > Reserve | (c = oldest & free_slots(b) > 0);
+  else
+    return free_slots(b) > 0;
+  endif;
+end;
+
 function first_free(b: port_t): slot_t;
 var found: slot_t;
 begin
-  found := 0;
+  undefine found;
   for s: slot_t do
     if slots[b][s].state = SlotFree then
       found := s;
@@ -270,19 +383,36 @@ begin
   return oldest;
 end;
 
+function in_hand(s: source_t): boolean;
+begin
+  return s = SrcLinked | s = SrcInSlot;
+end;
+
 -- the frontier: oldest command whose sources are not all in hand
 function frontier(): ptr_t;
 begin
   for c: cmd_t do
     if c >= head & c <= count then
       for i: index_t do
-        if i < cmds[c].len & (cmds[c].src[i] = SrcWait | cmds[c].src[i] = SrcReading) then
-          return c;
+        if i < cmds[c].len then
+          if !in_hand(cmds[c].src_a[i]) | (cmds[c].op = Lane & !in_hand(cmds[c].src_b[i])) then
+            return c;
+          endif;
         endif;
       endfor;
     endif;
   endfor;
   return count + 1;
+end;
+
+-- the slot that the writeback reads for destination index i
+function write_ref(c: cmd_t; i: index_t): ref_rec;
+begin
+  if cmds[c].op = Lane & cmds[c].src_a[i] = SrcLinked then
+    return cmds[c].result_ref[i];
+  else
+    return cmds[c].a_ref[i];
+  endif;
 end;
 
 procedure free_slot(b: port_t; s: slot_t);
@@ -293,17 +423,17 @@ begin
   slots[b][s].linked := false;
   slots[b][s].reader := 0;
   undefine slots[b][s].version;
+  undefine slots[b][s].operand;
   undefine slots[b][s].index;
 end;
 
-procedure release(r: ref_rec);
+procedure allocate(b: port_t; s: slot_t; c: cmd_t; o: operand_t; i: index_t; st: state_t);
 begin
-  assert slots[r.bank][r.slot].state != SlotFree "release of a free slot";
-  assert slots[r.bank][r.slot].uses > 0 "use count underflow";
-  slots[r.bank][r.slot].uses := slots[r.bank][r.slot].uses - 1;
-  if slots[r.bank][r.slot].uses = 0 then
-    free_slot(r.bank, r.slot);
-  endif;
+  slots[b][s].state := st;
+  slots[b][s].uses := 1;
+  slots[b][s].owner := c;
+  slots[b][s].operand := o;
+  slots[b][s].index := i;
 end;
 
 procedure clear_all();
@@ -312,6 +442,8 @@ begin
   head := 1;
   lane_ptr := 1;
   lane_index := 0;
+  flight_cmd := 0;
+  undefine flight_index;
   for p: port_t do
     fetch_ptr[p] := 1;
     fetch_visit[p] := 0;
@@ -326,6 +458,7 @@ begin
       tags[p][t].busy := false;
       undefine tags[p][t].cmd;
       undefine tags[p][t].index;
+      undefine tags[p][t].operand;
     endfor;
     for f: fifo_t do
       undefine writes[p][f];
@@ -346,33 +479,96 @@ begin
 end;
 
 -- Rotating every sector by one moves every port by one, so the first source
--- may start at sector 0. In the script, a younger writer that is already
--- data-complete does not count against a sole producer, so the fourth command
--- links to the first one's result although the third has since overwritten
--- that sector.
-function scripted(n: cmd_t; op: op_t; a: sector_t; d: sector_t; len: len_t): boolean;
+-- may start at sector 0.
+--
+-- Script 1: a younger writer that is already data-complete does not count
+-- against a sole producer, so the fourth command links to the first one's
+-- result although the third has since overwritten that sector.
+-- Script 2: a lane operation's linked B and a younger COPY's link meet on the
+-- first command's slot, whose writeback read has already ended the owner's use.
+-- Script 3: a lane operation links A and B to two producers whose slots fill
+-- bank 0 down to its reserve, so the fresh slot is the reserve slot. The
+-- first command's second sector holds the frontier, so both producer slots
+-- stay held.
+-- Script 4: a lane operation links A to the in-place result of the lane
+-- operation ahead of it, while that result is still in the lanes.
+function scripted(n: cmd_t; op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t): boolean;
 begin
-  if Script = 0 then
-    return n > 1 | a = 0;
+  if op = Copy & b != 0 then
+    return false;
   endif;
-  switch n
-  case 1: return op = Copy & a = 0 & d = 2 & len = 2;
-  case 2: return op = Copy & a = 2 & d = 1 & len = 1;
-  case 3: return op = Lane & a = 0 & d = 2 & len = 1;
-  else return op = Copy & a = 2 & d = 0 & len = 1;
-  endswitch;
+  if op = Lane & len > LaneMaxLen then
+    return false;
+  endif;
+  if Script = 0 then
+    return n > 1 | (op = Copy & a = 0);
+  endif;
+  if Script = 1 then
+    switch n
+    case 1: return op = Copy & a = 0 & d = 2 & len = 2;
+    case 2: return op = Copy & a = 2 & d = 1 & len = 1;
+    case 3: return op = Lane & a = 0 & b = 0 & d = 2 & len = 1;
+    else return op = Copy & a = 2 & d = 0 & len = 1;
+    endswitch;
+  elsif Script = 2 then
+    switch n
+    case 1: return op = Copy & a = 0 & d = 2 & len = 1;
+    case 2: return op = Lane & a = 1 & b = 2 & d = 3 & len = 1;
+    else return op = Copy & a = 2 & d = 0 & len = 1;
+    endswitch;
+  elsif Script = 3 then
+    switch n
+    case 1: return op = Copy & a = 0 & d = 2 & len = 2;
+    case 2: return op = Copy & a = 0 & d = 0 & len = 1;
+    else return op = Lane & a = 2 & b = 0 & d = 1 & len = 1;
+    endswitch;
+  else
+    switch n
+    case 1: return op = Lane & a = 0 & b = 1 & d = 2 & len = 1;
+    case 2: return op = Lane & a = 2 & b = 3 & d = 1 & len = 1;
+    else return op = Copy & a = 1 & d = 0 & len = 1;
+    endswitch;
+  endif;
+end;
+
+-- older commands whose destination meets an operand, and the live ones
+procedure meet(c: cmd_t; s: sector_t; len: len_t; var live: mask_t; var producer: count_t);
+var
+  meets: count_t;
+  queued: count_t;
+begin
+  meets := 0;
+  queued := 0;
+  producer := 0;
+  for b: cmd_t do
+    live[b] := false;
+    if b < c & b >= head then
+      if exists i: index_t do i < len & covers(b, sector_of(s, i)) end then
+        queued := queued + 1;
+        if !data_complete(b) then
+          meets := meets + 1;
+          live[b] := true;
+          producer := b;
+        endif;
+      endif;
+    endif;
+  endfor;
+  if meets != 1 | (ProducerRule = 1 & queued != 1) then
+    producer := 0;
+  endif;
 end;
 
 -- accept: a source met by exactly one live older destination records it as
 -- its producer, any other live overlap makes the whole command wait
-ruleset op: op_t; a: sector_t; d: sector_t; len: len_t do
+ruleset op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t do
   rule "command arrives"
-    count < NumCmds & count + 1 - head < QueueDepth & scripted(count + 1, op, a, d, len)
+    count < NumCmds & count + 1 - head < QueueDepth & scripted(count + 1, op, a, b, d, len)
   ==>
   var
     c: cmd_t;
-    meets: count_t;
-    queued: count_t;
+    live_a: mask_t;
+    live_b: mask_t;
+    producer: count_t;
   begin
     count := count + 1;
     c := count;
@@ -381,45 +577,50 @@ ruleset op: op_t; a: sector_t; d: sector_t; len: len_t do
     cmds[c].d := d;
     cmds[c].len := len;
     cmds[c].seen_complete := false;
-    meets := 0;
-    queued := 0;
-    for b: cmd_t do
-      cmds[c].waits[b] := false;
-      if b < c & b >= head then
-        if exists i: index_t do i < len & covers(b, sector_of(a, i)) end then
-          queued := queued + 1;
-          if !data_complete(b) then
-            meets := meets + 1;
-            cmds[c].waits[b] := true;
-          endif;
-        endif;
-      endif;
-    endfor;
-    cmds[c].producer := 0;
-    if meets = 1 & (ProducerRule = 0 | queued = 1) then
-      for b: cmd_t do
-        if cmds[c].waits[b] then
-          cmds[c].producer := b;
-          cmds[c].waits[b] := false;
-        endif;
+    meet(c, a, len, live_a, producer);
+    cmds[c].producer_a := producer;
+    if op = Lane then
+      cmds[c].b := b;
+      meet(c, b, len, live_b, producer);
+      cmds[c].producer_b := producer;
+    else
+      undefine cmds[c].b;
+      cmds[c].producer_b := 0;
+      for q: cmd_t do
+        live_b[q] := false;
       endfor;
     endif;
+    for q: cmd_t do
+      cmds[c].waits[q] := (live_a[q] & q != cmds[c].producer_a)
+                          | (live_b[q] & q != cmds[c].producer_b);
+    endfor;
     for i: index_t do
       if i < len then
-        cmds[c].expect[i] := golden[sector_of(a, i)];
-        cmds[c].src[i] := SrcWait;
+        cmds[c].expect_a[i] := golden[sector_of(a, i)];
+        cmds[c].src_a[i] := SrcWait;
         cmds[c].written[i] := false;
       else
-        undefine cmds[c].expect[i];
-        undefine cmds[c].src[i];
+        undefine cmds[c].expect_a[i];
+        undefine cmds[c].src_a[i];
         undefine cmds[c].written[i];
       endif;
-      undefine cmds[c].data[i];
+      if i < len & op = Lane then
+        cmds[c].expect_b[i] := golden[sector_of(b, i)];
+        cmds[c].src_b[i] := SrcWait;
+        cmds[c].fresh[i] := false;
+      else
+        undefine cmds[c].expect_b[i];
+        undefine cmds[c].src_b[i];
+        undefine cmds[c].fresh[i];
+      endif;
+      undefine cmds[c].a_ref[i];
+      undefine cmds[c].b_ref[i];
+      undefine cmds[c].result_ref[i];
     endfor;
     for i: index_t do
       if i < len then
         if op = Copy then
-          golden[sector_of(d, i)] := cmds[c].expect[i];
+          golden[sector_of(d, i)] := cmds[c].expect_a[i];
         else
           golden[sector_of(d, i)] := c;
         endif;
@@ -440,18 +641,25 @@ ruleset p: port_t; t: tag_t do
   begin
     c := tags[p][t].cmd;
     i := tags[p][t].index;
-    r := cmds[c].data[i];
+    if tags[p][t].operand = OperandB then
+      r := cmds[c].b_ref[i];
+      slots[r.bank][r.slot].version := memory[sector_of(cmds[c].b, i)];
+      cmds[c].src_b[i] := SrcInSlot;
+    else
+      r := cmds[c].a_ref[i];
+      slots[r.bank][r.slot].version := memory[sector_of(cmds[c].a, i)];
+      cmds[c].src_a[i] := SrcInSlot;
+    endif;
     assert slots[r.bank][r.slot].state = SlotFilling "fill of a slot that is not filling";
-    slots[r.bank][r.slot].version := memory[sector_of(cmds[c].a, i)];
     if cmds[c].op = Copy then
       slots[r.bank][r.slot].state := SlotResultReady;
     else
       slots[r.bank][r.slot].state := SlotSourceValid;
     endif;
-    cmds[c].src[i] := SrcInSlot;
     tags[p][t].busy := false;
     undefine tags[p][t].cmd;
     undefine tags[p][t].index;
+    undefine tags[p][t].operand;
   end;
 endruleset;
 
@@ -486,19 +694,40 @@ var
   oldest: ptr_t;
   release_at: ptr_t;
   c: cmd_t;
-  q: cmd_t;
+  q: count_t;
   i: index_t;
   j: index_t;
   v: visit_t;
   s: slot_t;
   t: tag_t;
+  fb: port_t;
+  x: sector_t;
   r: ref_rec;
+  ra: ref_rec;
+  rb: ref_rec;
+  key: operand_t;
+  read_cmd: count_t;
+  read_index: index_t;
+  a_ready: boolean;
+  b_ready: boolean;
   found: boolean;
   busy: boolean;
-  released: array [port_t] of boolean;
-  released_ref: array [port_t] of ref_rec;
+  released: array [release_t] of boolean;
+  released_ref: array [release_t] of ref_rec;
+  added: array [port_t] of array [slot_t] of uses_t;
+  touched: array [port_t] of array [slot_t] of boolean;
 begin
   progress := false;
+  for k: release_t do
+    released[k] := false;
+    undefine released_ref[k];
+  endfor;
+  for b: port_t do
+    for sl: slot_t do
+      added[b][sl] := 0;
+      touched[b][sl] := false;
+    endfor;
+  endfor;
 
   -- walkers pass commands without work at once
   for p: port_t do
@@ -513,14 +742,14 @@ begin
     endif;
     for cc: cmd_t do
       if fetch_ptr[p] = cc & cc <= count then
-        if next_visit(cc, cmds[cc].a, fetch_visit[p], p) = MaxLen then
+        if next_visit(cc, fetch_visit[p], p) = 3 * MaxLen then
           fetch_ptr[p] := cc + 1;
           fetch_visit[p] := 0;
           progress := true;
         endif;
       endif;
       if wb_ptr[p] = cc & cc <= count then
-        if next_visit(cc, cmds[cc].d, wb_visit[p], p) = MaxLen then
+        if next_write(cc, wb_visit[p], p) = MaxLen then
           wb_ptr[p] := cc + 1;
           wb_visit[p] := 0;
           progress := true;
@@ -544,77 +773,167 @@ begin
   oldest := oldest_allocating();
   release_at := frontier();
 
-  -- writeback walkers, in command order behind the frontier; the use ends
-  -- at the end of the cycle, so a link checked in this cycle sees the release
+  -- writeback walkers, in command order behind the frontier; uses end at
+  -- the end of the cycle, so a link checked in this cycle sees the release
   for p: port_t do
-    released[p] := false;
-    undefine released_ref[p];
     if wb_ptr[p] <= count then
       c := wb_ptr[p];
-      v := next_visit(c, cmds[c].d, wb_visit[p], p);
+      v := next_write(c, wb_visit[p], p);
       if c < release_at & write_count[p] < WriteDepth then
         i := v;
-        if cmds[c].src[i] = SrcInSlot | cmds[c].src[i] = SrcLinked then
-          r := cmds[c].data[i];
-          if slots[r.bank][r.slot].state = SlotResultReady then
-            if cmds[c].op = Copy then
-              assert slots[r.bank][r.slot].version = cmds[c].expect[i] "copy writes a wrong version";
-            else
-              assert slots[r.bank][r.slot].version = c "lane result of another command";
+        if in_hand(cmds[c].src_a[i]) then
+          r := write_ref(c, i);
+          if !isundefined(r.slot) then
+            if slots[r.bank][r.slot].state = SlotResultReady then
+              if cmds[c].op = Copy then
+                assert slots[r.bank][r.slot].version = cmds[c].expect_a[i] "copy writes a wrong version";
+              else
+                assert slots[r.bank][r.slot].version = c "lane result of another command";
+              endif;
+              writes[p][write_count[p]].cmd := c;
+              writes[p][write_count[p]].index := i;
+              writes[p][write_count[p]].sector := sector_of(cmds[c].d, i);
+              writes[p][write_count[p]].value := slots[r.bank][r.slot].version;
+              write_count[p] := write_count[p] + 1;
+              released[p] := true;
+              released_ref[p] := r;
+              if cmds[c].op = Lane & cmds[c].src_a[i] = SrcLinked then
+                undefine cmds[c].result_ref[i];
+              else
+                undefine cmds[c].a_ref[i];
+              endif;
+              wb_visit[p] := v + 1;
+              if next_write(c, wb_visit[p], p) = MaxLen then
+                wb_ptr[p] := wb_ptr[p] + 1;
+                wb_visit[p] := 0;
+              endif;
+              progress := true;
             endif;
-            writes[p][write_count[p]].cmd := c;
-            writes[p][write_count[p]].index := i;
-            writes[p][write_count[p]].sector := sector_of(cmds[c].d, i);
-            writes[p][write_count[p]].value := slots[r.bank][r.slot].version;
-            write_count[p] := write_count[p] + 1;
-            released[p] := true;
-            released_ref[p] := r;
-            undefine cmds[c].data[i];
-            wb_visit[p] := v + 1;
-            if next_visit(c, cmds[c].d, wb_visit[p], p) = MaxLen then
-              wb_ptr[p] := wb_ptr[p] + 1;
-              wb_visit[p] := 0;
-            endif;
-            progress := true;
           endif;
         endif;
       endif;
     endif;
   endfor;
 
+  -- lanes read one sector per cycle and write its result in the next; a
+  -- linked source is read from the producer's slot, and that use ends at
+  -- the end of the read cycle
+  read_cmd := 0;
+  if lane_ptr <= count then
+    c := lane_ptr;
+    i := lane_index;
+    a_ready := false;
+    b_ready := false;
+    if in_hand(cmds[c].src_a[i]) then
+      ra := cmds[c].a_ref[i];
+    endif;
+    if in_hand(cmds[c].src_b[i]) then
+      rb := cmds[c].b_ref[i];
+    endif;
+    if cmds[c].src_a[i] = SrcInSlot then
+      a_ready := slots[ra.bank][ra.slot].state = SlotSourceValid;
+    elsif cmds[c].src_a[i] = SrcLinked & cmds[c].fresh[i] then
+      a_ready := slots[ra.bank][ra.slot].state = SlotResultReady
+                 | (ReadyRule = 0 & slots[ra.bank][ra.slot].state = SlotSourceValid);
+    endif;
+    if cmds[c].src_b[i] = SrcInSlot then
+      b_ready := slots[rb.bank][rb.slot].state = SlotSourceValid;
+    elsif cmds[c].src_b[i] = SrcLinked then
+      b_ready := slots[rb.bank][rb.slot].state = SlotResultReady
+                 | (ReadyRule = 0 & slots[rb.bank][rb.slot].state = SlotSourceValid);
+    endif;
+    if a_ready & b_ready then
+      assert slots[ra.bank][ra.slot].version = cmds[c].expect_a[i] "lanes read a wrong A version";
+      assert slots[rb.bank][rb.slot].version = cmds[c].expect_b[i] "lanes read a wrong B version";
+      cover "lanes read a linked B" cmds[c].src_b[i] = SrcLinked;
+      cover "lanes read linked A and B" cmds[c].src_a[i] = SrcLinked & cmds[c].src_b[i] = SrcLinked;
+      if cmds[c].src_a[i] = SrcLinked then
+        released[NumPorts] := true;
+        released_ref[NumPorts] := ra;
+        undefine cmds[c].a_ref[i];
+      endif;
+      released[NumPorts + 1] := true;
+      released_ref[NumPorts + 1] := rb;
+      undefine cmds[c].b_ref[i];
+      read_cmd := c;
+      read_index := i;
+      if lane_index + 1 < cmds[c].len then
+        lane_index := lane_index + 1;
+      else
+        lane_ptr := lane_ptr + 1;
+        lane_index := 0;
+      endif;
+      progress := true;
+    endif;
+  endif;
+
   -- fetch walkers
   for p: port_t do
     if fetch_ptr[p] <= count then
       c := fetch_ptr[p];
-      v := next_visit(c, cmds[c].a, fetch_visit[p], p);
-      if !source_wait(c) then
-        i := v;
+      v := next_visit(c, fetch_visit[p], p);
+      assert v < 3 * MaxLen "walker on a command without work";
+      i := v / 3;
+      if !source_wait(c) & visit_kind(v) = 1 then
+        -- fresh result slot of a linked A, an allocation like any other
+        if FreshBank = 0 then
+          fb := p;
+        else
+          fb := port_of(cmds[c].d, i);
+        endif;
+        if fresh_ok(fb, c, oldest) then
+          -- the link left more free slots than the reserve in this bank
+          assert CapRule != 3 | FreshBank != 0 | FreshOrder != 0 | free_slots(fb) > Reserve "fresh slot needs the reserve";
+          s := first_free(fb);
+          allocate(fb, s, c, OperandResult, i, SlotResultPending);
+          cmds[c].result_ref[i].bank := fb;
+          cmds[c].result_ref[i].slot := s;
+          cmds[c].fresh[i] := true;
+          fetch_visit[p] := v + 1;
+          progress := true;
+        endif;
+      elsif !source_wait(c) then
+        if visit_kind(v) = 0 then
+          x := sector_of(cmds[c].a, i);
+          q := cmds[c].producer_a;
+        else
+          x := sector_of(cmds[c].b, i);
+          q := cmds[c].producer_b;
+        endif;
         found := false;
-        if cmds[c].producer != 0 then
-          q := cmds[c].producer;
-          if !seen_complete(q) & covers(q, sector_of(cmds[c].a, i)) then
+        if q != 0 then
+          if !seen_complete(q) & covers(q, x) then
             -- held by the producer: link, or wait until it is data-complete
             found := true;
-            if cmds[c].op = Copy & home(q) & !fetch_refused[p] then
-              j := cover_index(q, sector_of(cmds[c].a, i));
+            if (cmds[c].op = Copy | LaneLinks = 1) & home(q) & !fetch_refused[p] then
+              j := cover_index(q, x);
+              key := result_operand(q, j);
               fetch_refused[p] := true;
               for sl: slot_t do
                 if slots[p][sl].state != SlotFree & slots[p][sl].owner = q
-                   & slots[p][sl].index = j then
-                  busy := exists x: port_t do released[x] & released_ref[x].bank = p
-                                              & released_ref[x].slot = sl end;
+                   & slots[p][sl].operand = key & slots[p][sl].index = j then
+                  busy := exists k: release_t do released[k] & released_ref[k].bank = p
+                                                 & released_ref[k].slot = sl
+                                                 & (RefuseRule = 1 | k < NumPorts) end;
                   cover "link refused, slot released in the same cycle" busy;
                   if !busy & cap_ok(p, sl, c, oldest) then
                     slots[p][sl].uses := slots[p][sl].uses + 1;
                     slots[p][sl].linked := true;
+                    added[p][sl] := added[p][sl] + 1;
                     if CapRule = 2 then
                       slots[p][sl].reader := c;
                     endif;
-                    cmds[c].data[i].bank := p;
-                    cmds[c].data[i].slot := sl;
-                    cmds[c].src[i] := SrcLinked;
+                    if visit_kind(v) = 0 then
+                      cmds[c].a_ref[i].bank := p;
+                      cmds[c].a_ref[i].slot := sl;
+                      cmds[c].src_a[i] := SrcLinked;
+                    else
+                      cmds[c].b_ref[i].bank := p;
+                      cmds[c].b_ref[i].slot := sl;
+                      cmds[c].src_b[i] := SrcLinked;
+                    endif;
                     fetch_refused[p] := false;
-                    fetch_visit[p] := i + 1;
+                    fetch_visit[p] := v + 1;
                     progress := true;
                   endif;
                 endif;
@@ -630,55 +949,74 @@ begin
           if (free_slots(p) > Reserve | (c = oldest & free_slots(p) > 0)) & has_free_tag(p) then
             s := first_free(p);
             t := free_tag(p);
-            slots[p][s].state := SlotFilling;
-            slots[p][s].uses := 1;
-            slots[p][s].owner := c;
-            slots[p][s].index := i;
-            cmds[c].data[i].bank := p;
-            cmds[c].data[i].slot := s;
-            cmds[c].src[i] := SrcReading;
+            if visit_kind(v) = 0 then
+              allocate(p, s, c, OperandA, i, SlotFilling);
+              cmds[c].a_ref[i].bank := p;
+              cmds[c].a_ref[i].slot := s;
+              cmds[c].src_a[i] := SrcReading;
+              tags[p][t].operand := OperandA;
+            else
+              allocate(p, s, c, OperandB, i, SlotFilling);
+              cmds[c].b_ref[i].bank := p;
+              cmds[c].b_ref[i].slot := s;
+              cmds[c].src_b[i] := SrcReading;
+              tags[p][t].operand := OperandB;
+            endif;
             tags[p][t].busy := true;
             tags[p][t].cmd := c;
             tags[p][t].index := i;
-            fetch_visit[p] := i + 1;
+            fetch_visit[p] := v + 1;
             fetch_refused[p] := false;
             progress := true;
           endif;
         endif;
-        if next_visit(c, cmds[c].a, fetch_visit[p], p) = MaxLen then
-          fetch_ptr[p] := fetch_ptr[p] + 1;
-          fetch_visit[p] := 0;
-        endif;
+      endif;
+      if next_visit(c, fetch_visit[p], p) = 3 * MaxLen then
+        fetch_ptr[p] := fetch_ptr[p] + 1;
+        fetch_visit[p] := 0;
       endif;
     endif;
   endfor;
 
-  -- lanes, one sector per cycle, result in place
-  if lane_ptr <= count then
-    c := lane_ptr;
-    if cmds[c].src[lane_index] = SrcInSlot then
-      r := cmds[c].data[lane_index];
-      if slots[r.bank][r.slot].state = SlotSourceValid then
-        assert slots[r.bank][r.slot].owner = c "lanes compute on a slot they do not own";
-        assert slots[r.bank][r.slot].version = cmds[c].expect[lane_index] "lanes read a wrong source version";
-        slots[r.bank][r.slot].version := c;
-        slots[r.bank][r.slot].state := SlotResultReady;
-        if lane_index + 1 < cmds[c].len then
-          lane_index := lane_index + 1;
-        else
-          lane_ptr := lane_ptr + 1;
-          lane_index := 0;
-        endif;
-        progress := true;
-      endif;
+  -- lane results, in place or into the fresh slot
+  if flight_cmd != 0 then
+    c := flight_cmd;
+    i := flight_index;
+    r := write_ref(c, i);
+    if cmds[c].src_a[i] = SrcInSlot then
+      assert slots[r.bank][r.slot].state = SlotSourceValid "lane result over a slot that is not a source";
+    else
+      assert slots[r.bank][r.slot].state = SlotResultPending "lane result into a slot that is not pending";
     endif;
+    assert slots[r.bank][r.slot].owner = c "lane result into a slot of another command";
+    slots[r.bank][r.slot].version := c;
+    slots[r.bank][r.slot].state := SlotResultReady;
+    progress := true;
+  endif;
+  flight_cmd := read_cmd;
+  if read_cmd = 0 then
+    undefine flight_index;
+  else
+    flight_index := read_index;
   endif;
 
-  -- writeback uses end
-  for p: port_t do
-    if released[p] then
-      release(released_ref[p]);
+  -- uses end; the free test sees the count without the links of this cycle,
+  -- as the slot table's would
+  for k: release_t do
+    if released[k] then
+      r := released_ref[k];
+      assert slots[r.bank][r.slot].state != SlotFree "release of a free slot";
+      assert slots[r.bank][r.slot].uses > 0 "use count underflow";
+      slots[r.bank][r.slot].uses := slots[r.bank][r.slot].uses - 1;
+      touched[r.bank][r.slot] := true;
     endif;
+  endfor;
+  for b: port_t do
+    for sl: slot_t do
+      if touched[b][sl] & slots[b][sl].uses = added[b][sl] then
+        free_slot(b, sl);
+      endif;
+    endfor;
   endfor;
 
   -- a linked slot whose owner is data-complete drops its key
@@ -689,6 +1027,7 @@ begin
           assert slots[b][sl].linked "owner left a slot that carries no link";
           cover "linked slot outlives its owner" true;
           slots[b][sl].owner := 0;
+          undefine slots[b][sl].operand;
           undefine slots[b][sl].index;
           progress := true;
         endif;
@@ -703,6 +1042,29 @@ begin
         cmds[cc].seen_complete := true;
         progress := true;
       endif;
+    endif;
+  endfor;
+
+  -- links and waits on a command that is data-complete have no further effect
+  for cc: cmd_t do
+    if cc >= head & cc <= count then
+      if cmds[cc].producer_a != 0 then
+        if seen_complete(cmds[cc].producer_a) then
+          cmds[cc].producer_a := 0;
+        endif;
+      endif;
+      if cmds[cc].producer_b != 0 then
+        if seen_complete(cmds[cc].producer_b) then
+          cmds[cc].producer_b := 0;
+        endif;
+      endif;
+      for qq: cmd_t do
+        if cmds[cc].waits[qq] then
+          if data_complete(qq) then
+            cmds[cc].waits[qq] := false;
+          endif;
+        endif;
+      endfor;
     endif;
   endfor;
 
@@ -730,7 +1092,13 @@ begin
   endif;
 end;
 
--- every use of a slot is the owner's until its writeback read or a link reader's
+function holds(r: ref_rec; b: port_t; sl: slot_t): boolean;
+begin
+  return !isundefined(r.slot) & r.bank = b & r.slot = sl;
+end;
+
+-- every use of a slot is its owner's or a link reader's, until the read
+-- that ends it
 function holders(b: port_t; sl: slot_t): uses_t;
 var n: uses_t;
 begin
@@ -738,9 +1106,17 @@ begin
   for c: cmd_t do
     if c >= head & c <= count then
       for i: index_t do
-        if i < cmds[c].len & !isundefined(cmds[c].data[i].slot) then
-          if cmds[c].data[i].bank = b & cmds[c].data[i].slot = sl then
+        if i < cmds[c].len then
+          if holds(cmds[c].a_ref[i], b, sl) then
             n := n + 1;
+          endif;
+          if cmds[c].op = Lane then
+            if holds(cmds[c].b_ref[i], b, sl) then
+              n := n + 1;
+            endif;
+            if holds(cmds[c].result_ref[i], b, sl) then
+              n := n + 1;
+            endif;
           endif;
         endif;
       endfor;
