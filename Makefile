@@ -5,7 +5,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 RAM_MODEL := dv/models/fakeram7_64x256.sv
 
-.PHONY: all lint elab test test-full test-top test-quick mutants model clean
+.PHONY: all lint elab test test-full test-top test-quick mutants model model-pipe-scripts clean
 
 all: lint elab test
 
@@ -85,6 +85,35 @@ model-%:
 	cc -O2 -mcx16 -o $(BUILD_DIR)/murphi/$* $(BUILD_DIR)/murphi/$*.c -lpthread
 	timeout 300 $(BUILD_DIR)/murphi/$* > $(BUILD_DIR)/murphi/$*.out; status=$$?; tail -4 $(BUILD_DIR)/murphi/$*.out; \
 	  grep -q "No error found" $(BUILD_DIR)/murphi/$*.out && [ $$status -eq 0 ]
+
+# scripted pipeline runs: script, constants changed from the built rules, and
+# the error that the changed rules must give; with the built rules the same
+# script must give no error trace
+PIPE_SCRIPTS := 1:ProducerRule=0:copy_writes_a_wrong_version \
+  2:RefuseRule=0:use_count_matches_the_holders \
+  3:CapRule=0,FreshOrder=1,FreshRule=0:engine_stuck \
+  4:ReadyRule=0:lanes_read_a_wrong_A_version
+
+model-pipe-scripts:
+	@mkdir -p $(BUILD_DIR)/murphi
+	@set -e; for run in $(PIPE_SCRIPTS); do \
+	  script=$${run%%:*}; rest=$${run#*:}; changes=$${rest%%:*}; expect=$$(echo $${rest#*:} | tr _ ' '); \
+	  for rules in built changed; do \
+	    name=$(BUILD_DIR)/murphi/mpim_pipe_s$${script}_$$rules; \
+	    sed -E "s/^  Script: .*/  Script: $$script;/" dv/murphi/mpim_pipe.m > $$name.m; \
+	    if [ $$rules = changed ]; then \
+	      for change in $$(echo $$changes | tr , ' '); do \
+	        sed -i -E "s/^  $${change%%=*}: .*/  $${change%%=*}: $${change#*=};/" $$name.m; \
+	      done; \
+	    fi; \
+	    rumur $$name.m -o $$name.c >/dev/null; \
+	    cc -O2 -mcx16 -o $$name $$name.c -lpthread; \
+	    timeout 300 $$name > $$name.out || true; \
+	    trace=$$(grep -A2 "error trace for" $$name.out | sed -n 3p | sed 's/^[[:space:]]*//'); \
+	    echo "script $$script, $$rules rules: $${trace:-no error trace}"; \
+	    if [ $$rules = built ]; then [ -z "$$trace" ]; else echo "$$trace" | grep -q "$$expect"; fi; \
+	  done; \
+	done
 
 MODEL_SOURCES := dv/model/mpim_model.c dv/model/mpim_model_image.c dv/model/mpim_model_lanes.c
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)

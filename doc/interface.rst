@@ -423,42 +423,86 @@ command order. With the host-write condition of the link rule removed
 (case R3 of the design review), the model fails on the final image.
 
 A second Murphi model (``dv/murphi/mpim_pipe.m``) runs the fetch walkers,
-the slot table with its states, use counts and link marks, the reserve,
-the link cap, the lanes, the writeback walkers and the frontier one clock
-cycle per rule, with vault reads returning and writes acknowledged in any
-cycle. It has two ports, three slots per bank with a reserve of one, a
-queue of two entries, three commands per run over four sectors, one read
-tag and two outstanding writes per port, and COPY commands and one-source
-lane operations of one or two sectors. A source whose only queued writer
-is one live older command records it as its producer, and any other live
-overlap holds the whole command. A COPY links source A only to a producer
-whose result lies in the reader's bank, with the check and the use taken
-in one step. The link is refused if the slot is released in that step, if
-the producer was data-complete in the step before, or at the link cap, and
-a refused reader waits until the producer is data-complete and then reads
-memory. A linked slot whose owner is data-complete drops its key and is
-freed when its last link use ends. The model checks slot states, that
-every use count equals its holders, that every command reads the version
-that arrival order gives, the final image, and that the engine never
-stops while work is left and the vault owes nothing.
+the slot table with its states, use counts, keys and link marks, the
+reserve, the link cap, the lanes, the writeback walkers and the frontier one
+clock cycle per rule, with vault reads returning and writes acknowledged in
+any cycle. It has two ports, three slots per bank with a reserve of one, a
+queue of three entries, three commands per run over four sectors, and one
+read tag and one outstanding write per port. A run starts with a COPY of two
+sectors, whose second read can hold the frontier, and goes on with COPY
+commands and lane operations of one sector, with a vector source B. The
+lanes read the operands of a sector in one cycle and write its result in
+the next. This is the smallest size at which a lane operation meets two live
+producers, one for A and one for B, while its bank is down to the reserve.
 
-It leaves out source B, FILL, faults and flushes, host accesses, partial
-sectors, the completion ring, the use-count limit, more than one sector of
-a command per bank and the latencies of the RTL. At this size no link
-reaches the cap and no allocation reaches the reserve. With a queue of
-three (constant ``QueueDepth``) it reaches both and passes with the built
-cap, with a cap on the slots held for commands younger than the oldest one
-still allocating, and with neither cap nor reserve, so no cap is needed
-for deadlock freedom at that size: every slot of a bank is allocated and
-linked by that bank's own walker in command order. The constant
-``CapRule`` selects the cap. A scripted run (``Script = 1``, four commands)
-showed that a producer chosen among the writers that are not data-complete
-lets a COPY link to an older result after a younger writer of the sector
-completed, so the reader copied stale data. The producer rule now counts
-every queued writer (``ProducerRule = 1``). The scripted run then finds no
-data error, and its one reported error is the cover of a linked slot that
-outlives its owner, which that script no longer reaches. The default run
-explores 2,850,420 states with no error.
+Each source records a producer at accept when its only queued writer is one
+live older command, and any other live overlap holds the whole command.
+Source A of a COPY and sources A and B of a lane operation link to a
+producer whose result lies in the reader's bank, with the check and the use
+taken in one step. A link names the producer's result slot, which is the
+producer's fresh slot when its own source A was linked. The link is refused
+if a writeback read or a lane read ends a use of that slot in the same
+cycle, if the producer was data-complete in the cycle before, or at the
+link cap, and a refused reader waits until the producer is data-complete
+and then reads memory. The visit after a link of a lane operation's source
+A allocates a fresh result slot in the same bank, under the test of any
+allocation: more free slots than the reserve, or any free slot for the
+oldest command still allocating. The lanes read a linked source once its
+slot is result-ready, which ends the reader's use of it, and write the
+result into the fresh slot, from which the writeback writes D. A linked B
+takes no slot. A linked slot whose owner is data-complete drops its key and
+is freed when its last use ends.
+
+The model checks slot states, that every use count equals its holders and
+that a slot is freed exactly when its last use ends, that the lanes and
+every COPY read the version that arrival order gives, that every lane
+result written to D is the command's own, the final image, and that the
+engine never stops while work is left and the vault owes nothing. With the
+built link cap (more free slots than the reserve) a fresh slot requested
+right after its link always finds more free slots than the reserve, and the
+model asserts this.
+
+It leaves out FILL, scalar B, faults and flushes, host accesses, partial
+sectors, the completion ring, the use-count limit, lane operations of more
+than one sector, more than one sector of a command per bank, the sub-bank
+placement of B slots and the latencies of the RTL beyond one lanes stage.
+The constants ``CapRule``, ``ProducerRule``, ``LaneLinks``, ``FreshRule``,
+``FreshOrder``, ``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the
+rules, and ``Script`` selects a fixed set of commands.
+
+=============== ============================================= ======================
+Script          Commands                                      Rule changed, outcome
+=============== ============================================= ======================
+1 (4 commands)  a COPY links to a result that a younger,      ``ProducerRule = 0``,
+                data-complete writer has since overwritten    COPY writes a stale
+                                                              version
+2               a lane B link and a younger COPY link meet    ``RefuseRule = 0``,
+                on a slot whose owner's writeback read is     use count differs
+                done                                          from its holders
+3               a lane operation links A and B to two         ``CapRule = 0``,
+                producers that fill its bank to the reserve   ``FreshOrder = 1``,
+                                                              ``FreshRule = 0``,
+                                                              engine stuck
+4               a lane operation links A to the in-place      ``ReadyRule = 0``,
+                result of the lane operation ahead of it      lanes read a wrong A
+                                                              version
+=============== ============================================= ======================
+
+``make model-pipe-scripts`` runs every script with the built rules and with
+the changed rules of the table, and fails unless each changed run gives its
+error. With the built rules every script ends without a data error or a
+stuck engine, and reports only covers that its commands cannot reach. In
+script 2 the lanes end the last use of the producer's slot while the COPY
+link is checked, so a refusal that looks only at writeback reads lets the
+slot be freed under the new link. In script 3 a fresh slot requested after
+the link of B, with no link cap, waits for a slot above the reserve while
+the reader's own links hold the producer slots. It passes when the oldest
+command still allocating may take the reserve for its fresh slot
+(``FreshRule = 1``), and also when every fresh slot may (``FreshRule = 2``),
+because the fresh slot is allocated in the walker's own bank. The fresh
+slot in the destination's bank (``FreshBank = 1``) was run on script 3 only
+and passes it with every fresh rule. Script 4 is case DR1 of the design
+review with a lane reader. The default run explores 4,454,999 states with no error.
 
 Vault side
 ----------

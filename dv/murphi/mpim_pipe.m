@@ -479,7 +479,8 @@ begin
 end;
 
 -- Rotating every sector by one moves every port by one, so the first source
--- may start at sector 0.
+-- may start at sector 0. Any run starts with a COPY of two sectors, whose
+-- second read can hold the frontier, and goes on with single sectors.
 --
 -- Script 1: a younger writer that is already data-complete does not count
 -- against a sole producer, so the fourth command links to the first one's
@@ -501,7 +502,11 @@ begin
     return false;
   endif;
   if Script = 0 then
-    return n > 1 | (op = Copy & a = 0);
+    if n = 1 then
+      return op = Copy & a = 0 & len = 2;
+    else
+      return len = 1;
+    endif;
   endif;
   if Script = 1 then
     switch n
