@@ -502,7 +502,9 @@ command still allocating may take the reserve for its fresh slot
 because the fresh slot is allocated in the walker's own bank. The fresh
 slot in the destination's bank (``FreshBank = 1``) was run on script 3 only
 and passes it with every fresh rule. Script 4 is case DR1 of the design
-review with a lane reader. The default run explores 4,454,999 states with no error.
+review with a lane reader. The default run explores 4,454,999 states with no error. It took
+510 s on four threads of a shared eight-core host under a load of about 20,
+where the 300 s limit of ``make model`` cuts it.
 
 Vault side
 ----------

@@ -52,8 +52,8 @@ const
 
 type
   port_t: 0 .. NumPorts - 1;
-  -- slots of a bank are interchangeable, so states that differ only in slot
-  -- numbering are explored once
+  -- slots of a bank are interchangeable, so slot numbering is left to
+  -- symmetry reduction
   slot_t: scalarset (NumSlots);
   sector_t: 0 .. NumSectors - 1;
   cmd_t: 1 .. NumCmds;
