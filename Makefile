@@ -88,7 +88,7 @@ model-%:
 
 # scripted pipeline runs: script, constants changed from the built rules, and
 # the error that the changed rules must give; with the built rules the same
-# script must give no error trace
+# script must end with no error found
 PIPE_SCRIPTS := 1:ProducerRule=0:copy_writes_a_wrong_version \
   2:RefuseRule=0:use_count_matches_the_holders \
   3:CapRule=0,FreshOrder=1,FreshRule=0:engine_stuck \
@@ -111,7 +111,8 @@ model-pipe-scripts:
 	    timeout 300 $$name > $$name.out || true; \
 	    trace=$$(grep -A2 "error trace for" $$name.out | sed -n 3p | sed 's/^[[:space:]]*//'); \
 	    echo "script $$script, $$rules rules: $${trace:-no error trace}"; \
-	    if [ $$rules = built ]; then [ -z "$$trace" ]; else echo "$$trace" | grep -q "$$expect"; fi; \
+	    if [ $$rules = built ]; then grep -q "No error found" $$name.out; \
+	    else echo "$$trace" | grep -q "$$expect"; fi; \
 	  done; \
 	done
 
