@@ -24,6 +24,14 @@ module mpim_wb_sender
 
   output logic                 drop_valid_o,
   output logic [QueueIdxW-1:0] drop_entry_o,
+  output logic                 release_valid_o,
+  output logic [QueueIdxW-1:0] release_entry_o,
+
+  // buffer reads of commands that may still stop, for the slot flush
+  output logic                 engine_busy_o,
+  output logic [QueueIdxW-1:0] engine_entry_o,
+  output logic                 request_busy_o,
+  output logic [QueueIdxW-1:0] request_entry_o,
 
   // operand buffer
   output logic             wb_opbuf_lookup_valid_o,
@@ -61,26 +69,28 @@ module mpim_wb_sender
   localparam int unsigned WindowDepth = 4;
   localparam int unsigned WindowIdxW = $clog2(WindowDepth);
   localparam int unsigned SectorQueue = 4;
+  localparam int unsigned SectorPosW = $clog2(SectorQueue);
   localparam int unsigned WriteTrack = 32;
   localparam int unsigned LastBeat = BeatsPerSector - 1;
 
   // AW waits until all eight buffer reads of its sector are granted, so W
-  // never waits for a beat. The buffer holds two sectors, so the next
-  // sector's reads can all be granted while the current burst still holds
-  // every beat, even when reads lose their sub-bank to fills and lane
-  // accesses. A read latency past eight cycles delays AW, and grows the
-  // buffer, by the excess.
+  // never waits for a beat. A read latency past eight cycles delays AW, and
+  // grows the buffer, by the excess.
   localparam int unsigned GrantDelay = (BufReadLatency > BeatsPerSector)
                                        ? BufReadLatency - BeatsPerSector : 0;
+
+  // The w buffer holds two sectors. One is read while the other is sent, and
+  // two sectors read ahead can wait there for their release.
   localparam int unsigned BufferBeats = 2 * BeatsPerSector + GrantDelay;
   localparam int unsigned CreditW = $clog2(BufferBeats + 1);
-  localparam int unsigned SectorCountW = $clog2(SectorQueue + 1);
   localparam int unsigned FullBeatsW = BeatIdxW + 1;
 
   typedef logic [QueueIdxW-1:0] entry_t;
   typedef logic [WindowIdxW-1:0] window_idx_t;
   typedef logic [WindowIdxW:0] window_ptr_t;
-  typedef logic [SectorCountW-1:0] sector_count_t;
+  typedef logic [SectorPosW-1:0] sector_pos_t;
+  typedef logic [SectorPosW:0] sector_ptr_t;
+  typedef logic [FullBeatsW-1:0] beat_count_t;
 
   typedef struct packed {
     entry_t entry;
@@ -97,12 +107,11 @@ module mpim_wb_sender
     sector_addr_t addr;
     entry_t entry;
     sector_idx_t sector;
-  } aw_info_t;
-
-  typedef struct packed {
+    port_idx_t bank;
+    slot_idx_t slot;
     logic last;
     logic [SectorOffW:0] last_bytes;
-  } w_info_t;
+  } sector_t;
 
   typedef struct packed {
     entry_t entry;
@@ -271,131 +280,187 @@ module mpim_wb_sender
     end
   end
 
-  // oldest item, read once released or dropped once its command stopped
+  // oldest item, read once its slot is result-ready, or dropped once its command stopped
   /* verilator lint_off UNUSEDSIGNAL */  // round and operand only serve the lookup
   item_t head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic head_valid;
-  logic head_released;
   logic head_run;
-  logic read_free;
-  logic read_start;
   logic head_drop;
-  logic aw_info_ready;
-  logic w_info_ready;
+  logic sector_room;
+  logic engine_free;
+  logic read_start;
+  logic skip_drop;
 
   assign head = window_q[pop_idx];
   assign head_valid = (window_count != '0);
-  assign head_released = entry_released_i[head.entry];
   assign head_run = entry_run_i[head.entry];
-  assign head_drop = head_valid && !head_run && !busy_q[pop_idx];
-  assign read_start = head_valid && head_run && head_released && ready_q[pop_idx] && read_free
-                      && aw_info_ready && w_info_ready;
+  assign head_drop = head_valid && !head_run && !busy_q[pop_idx] && !skip_drop;
+  assign read_start = head_valid && head_run && ready_q[pop_idx] && engine_free && sector_room;
   assign window_pop = read_start || head_drop;
 
-  assign drop_valid_o = head_drop;
-  assign drop_entry_o = head.entry;
+  // sectors from their first buffer read to their last w beat and their slot release
+  sector_t sector_q[SectorQueue];
+  logic [SectorQueue-1:0] stopped_q;
+  logic [SectorQueue-1:0] owes_release_q;
+  logic [SectorQueue-1:0] skip_q;
+  beat_count_t [SectorQueue-1:0] beats_q;
+  sector_ptr_t start_ptr_q;
+  sector_ptr_t done_ptr_q;
+  sector_ptr_t granted_ptr_q;
+  sector_ptr_t aw_ptr_q;
+  sector_ptr_t release_ptr_q;
+  sector_ptr_t w_ptr_q;
+  sector_pos_t done_pos;
+  sector_pos_t aw_pos;
+  sector_pos_t release_pos;
+  sector_pos_t w_pos;
 
-  // buffer reads under credits for the w buffer
-  logic read_active_q;
-  port_idx_t read_bank_q;
-  slot_idx_t read_slot_q;
-  beat_idx_t read_beat_q;
+  assign done_pos = done_ptr_q[SectorPosW-1:0];
+  assign aw_pos = aw_ptr_q[SectorPosW-1:0];
+  assign release_pos = release_ptr_q[SectorPosW-1:0];
+  assign w_pos = w_ptr_q[SectorPosW-1:0];
+  assign sector_room = (sector_ptr_t'(start_ptr_q - w_ptr_q) != sector_ptr_t'(SectorQueue))
+                       && (sector_ptr_t'(start_ptr_q - release_ptr_q) != sector_ptr_t'(SectorQueue));
+
+  // Buffer reads run ahead of the release frontier. A read of the last beat
+  // carries the slot release only if the command is already released,
+  // because a command that stops before its release has its slots freed by
+  // the flush. Otherwise a second read of the last beat, whose data is
+  // dropped, gives the release back once the AW has gone.
+  logic request_valid_q;
+  buf_rreq_t request_q;
+  entry_t request_entry_q;
+  logic request_keep_q;
+  logic request_last_q;
+  logic request_fire;
+  logic request_free;
+
+  assign wb_opbuf_rd_valid_o = request_valid_q;
+  assign wb_opbuf_rd_o = request_q;
+  assign request_fire = request_valid_q && opbuf_wb_rd_ready_i;
+  assign request_free = !request_valid_q || request_fire;
+
+  // release reads, in sector order behind the AW
+  logic release_pending;
+  logic release_owed;
+  logic release_load;
+  logic release_pass;
+
+  assign release_pending = (release_ptr_q != aw_ptr_q);
+  assign release_owed = owes_release_q[release_pos] && !skip_q[release_pos];
+  assign release_load = release_pending && release_owed && request_free;
+  assign release_pass = release_pending && !release_owed;
+
+  // reads of the sector being read, under the credits of the w buffer
+  logic engine_active_q;
+  beat_idx_t engine_beat_q;
+  entry_t engine_entry_q;
+  port_idx_t engine_bank_q;
+  slot_idx_t engine_slot_q;
   logic [CreditW-1:0] credit_q;
-  logic read_fire;
-  logic read_last_fire;
-  logic w_fire;
+  logic engine_run;
+  logic engine_last;
+  logic engine_load;
+  logic engine_stop;
+  logic engine_release;
+  logic beat_pop;
 
-  assign wb_opbuf_rd_valid_o = read_active_q && (credit_q != '0);
-  assign wb_opbuf_rd_o = '{
-          bank: read_bank_q,
-          slot: read_slot_q,
-          beat: read_beat_q,
-          release_use: (read_beat_q == beat_idx_t'(LastBeat))
-      };
-  assign read_fire = wb_opbuf_rd_valid_o && opbuf_wb_rd_ready_i;
-  assign read_last_fire = read_fire && (read_beat_q == beat_idx_t'(LastBeat));
-  assign read_free = !read_active_q || read_last_fire;
+  assign engine_run = entry_run_i[engine_entry_q];
+  assign engine_last = (engine_beat_q == beat_idx_t'(LastBeat));
+  assign engine_release = engine_last && entry_released_i[engine_entry_q];
+  assign engine_load = engine_active_q && engine_run && request_free && !release_load
+                       && (credit_q != '0);
+
+  // a stopped command's sector ends once none of its reads waits for a grant
+  assign engine_stop = engine_active_q && !engine_run && !request_valid_q;
+  assign engine_free = !engine_active_q || (engine_load && engine_last) || engine_stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_active_q <= 1'b0;
-      read_beat_q   <= '0;
+      engine_active_q <= 1'b0;
+      engine_beat_q   <= '0;
     end else begin
       if (read_start) begin
-        read_active_q <= 1'b1;
-      end else if (read_last_fire) begin
-        read_active_q <= 1'b0;
+        engine_active_q <= 1'b1;
+      end else if (engine_free) begin
+        engine_active_q <= 1'b0;
       end
-      if (read_fire) begin
-        read_beat_q <= read_beat_q + 1'b1;
+
+      if (read_start) begin
+        engine_beat_q <= '0;
+      end else if (engine_load) begin
+        engine_beat_q <= engine_beat_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (read_start) begin
-      read_bank_q <= head.bank;
-      read_slot_q <= slot_q[pop_idx];
+      engine_entry_q <= head.entry;
+      engine_bank_q  <= head.bank;
+      engine_slot_q  <= slot_q[pop_idx];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CreditW'(BufferBeats);
-    end else if (read_fire != w_fire) begin
-      credit_q <= read_fire ? credit_q - 1'b1 : credit_q + 1'b1;
+    end else if (engine_load != beat_pop) begin
+      credit_q <= engine_load ? credit_q - 1'b1 : credit_q + 1'b1;
     end
   end
 
-  // sectors between the first read and the last w beat
-  logic aw_info_valid;
-  logic w_info_valid;
-  aw_info_t aw_info;
-  w_info_t w_info;
-  logic aw_fire;
-  logic w_last_fire;
+  // one registered request, held until granted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= 1'b0;
+    end else if (request_free) begin
+      request_valid_q <= release_load || engine_load;
+    end
+  end
 
-  mpim_fifo #(
-    .data_t(aw_info_t),
-    .Depth (SectorQueue)
-  ) u_aw_info (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(read_start),
-    .push_data_i ('{addr: head.addr, entry: head.entry, sector: head.sector}),
-    .push_ready_o(aw_info_ready),
-    .pop_valid_o (aw_info_valid),
-    .pop_data_o  (aw_info),
-    .pop_ready_i (aw_fire),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
+  always_ff @(posedge clk_i) begin
+    if (release_load) begin
+      request_q <= '{
+          bank: sector_q[release_pos].bank,
+          slot: sector_q[release_pos].slot,
+          beat: beat_idx_t'(LastBeat),
+          release_use: 1'b1
+      };
+      request_entry_q <= sector_q[release_pos].entry;
+      request_keep_q  <= 1'b0;
+      request_last_q  <= 1'b0;
+    end else if (engine_load) begin
+      request_q <= '{
+          bank: engine_bank_q,
+          slot: engine_slot_q,
+          beat: engine_beat_q,
+          release_use: engine_release
+      };
+      request_entry_q <= engine_entry_q;
+      request_keep_q  <= 1'b1;
+      request_last_q  <= engine_last;
+    end
+  end
 
-  mpim_fifo #(
-    .data_t(w_info_t),
-    .Depth (SectorQueue)
-  ) u_w_info (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(read_start),
-    .push_data_i ('{last: head.last, last_bytes: head.last_bytes}),
-    .push_ready_o(w_info_ready),
-    .pop_valid_o (w_info_valid),
-    .pop_data_o  (w_info),
-    .pop_ready_i (w_last_fire),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign release_valid_o = request_fire && request_q.release_use;
+  assign release_entry_o = request_entry_q;
 
-  // sectors whose reads are all granted
+  assign engine_busy_o = engine_active_q;
+  assign engine_entry_o = engine_entry_q;
+  assign request_busy_o = request_valid_q && !request_q.release_use;
+  assign request_entry_o = request_entry_q;
+
+  // A sector is done when its last read is granted, or when it stops. Reads
+  // end in sector order, one sector at a time.
+  logic done_event;
   logic granted_event;
-  sector_count_t granted_q;
+
+  assign done_event = (request_fire && request_last_q) || engine_stop;
 
   if (GrantDelay == 0) begin : g_no_delay
-    assign granted_event = read_last_fire;
+    assign granted_event = done_event;
   end else begin : g_delay
     logic [GrantDelay-1:0] granted_delay_q;
 
@@ -403,27 +468,187 @@ module mpim_wb_sender
       if (!rst_ni) begin
         granted_delay_q <= '0;
       end else begin
-        granted_delay_q <= {granted_delay_q[GrantDelay-2:0], read_last_fire};
+        granted_delay_q <= {granted_delay_q[GrantDelay-2:0], done_event};
       end
     end
 
     assign granted_event = granted_delay_q[GrantDelay-1];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      granted_q <= '0;
-    end else if (granted_event != aw_fire) begin
-      granted_q <= granted_event ? granted_q + 1'b1 : granted_q - 1'b1;
+  // aw once released, or the sector skipped once its command stopped
+  logic aw_pending;
+  entry_t aw_entry;
+  logic aw_stopped;
+  logic aw_released;
+  logic aw_skip;
+  logic aw_fire;
+  logic track_ready;
+  logic [SectorPosW:0] skips_open_q;
+
+  assign aw_pending = (aw_ptr_q != granted_ptr_q);
+  assign aw_entry = sector_q[aw_pos].entry;
+  assign aw_stopped = stopped_q[aw_pos] || !entry_run_i[aw_entry];
+  assign aw_released = entry_released_i[aw_entry];
+  assign aw_skip = aw_pending && aw_stopped;
+
+  // an AW behind a skipped sector waits until that sector has left the buffer,
+  // so that its burst is sent without a gap
+  assign wb_vp_aw_valid_o = aw_pending && !aw_stopped && aw_released && track_ready
+                            && (skips_open_q == '0);
+  assign wb_vp_aw_o = sector_q[aw_pos].addr;
+  assign aw_fire = wb_vp_aw_valid_o && vp_wb_aw_ready_i;
+
+  assign skip_drop = aw_skip;
+  assign drop_valid_o = aw_skip || head_drop;
+  assign drop_entry_o = aw_skip ? aw_entry : head.entry;
+
+  // w, or the beats of a skipped sector dropped
+  logic w_pending;
+  logic w_skip;
+  beat_count_t w_beat_q;
+  logic w_last;
+  logic w_fire;
+  logic w_done;
+  logic discard_done;
+  logic discard_pop;
+  logic beat_valid;
+  beat_data_t beat_data;
+  beat_count_t full_beats;
+  beat_strb_t w_strb;
+
+  assign w_pending = (w_ptr_q != aw_ptr_q);
+  assign w_skip = skip_q[w_pos];
+  assign w_last = (w_beat_q == beat_count_t'(LastBeat));
+
+  assign wb_vp_w_valid_o = w_pending && !w_skip && beat_valid;
+  assign full_beats = sector_q[w_pos].last ? sector_q[w_pos].last_bytes[SectorOffW:5]
+                                           : beat_count_t'(BeatsPerSector);
+
+  always_comb begin
+    if (w_beat_q < full_beats) begin
+      w_strb = '1;
+    end else if (w_beat_q == full_beats) begin
+      w_strb = ~({VaultStrbW{1'b1}} << sector_q[w_pos].last_bytes[4:0]);
+    end else begin
+      w_strb = '0;
     end
   end
 
-  // w buffer
+  assign wb_vp_w_o = '{data: beat_data, strb: w_strb, last: w_last};
+  assign w_fire = wb_vp_w_valid_o && vp_wb_w_ready_i;
+
+  assign discard_done = w_pending && w_skip && (w_beat_q == beats_q[w_pos]);
+  assign discard_pop = w_pending && w_skip && !discard_done && beat_valid;
+  assign w_done = (w_fire && w_last) || discard_done;
+  assign beat_pop = w_fire || discard_pop;
+
+  // sector pointers and state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_ptr_q <= '0;
+      done_ptr_q <= '0;
+      granted_ptr_q <= '0;
+      aw_ptr_q <= '0;
+      release_ptr_q <= '0;
+      w_ptr_q <= '0;
+      w_beat_q <= '0;
+      skips_open_q <= '0;
+    end else begin
+      if (read_start) begin
+        start_ptr_q <= start_ptr_q + 1'b1;
+      end
+      if (done_event) begin
+        done_ptr_q <= done_ptr_q + 1'b1;
+      end
+      if (granted_event) begin
+        granted_ptr_q <= granted_ptr_q + 1'b1;
+      end
+      if (aw_fire || aw_skip) begin
+        aw_ptr_q <= aw_ptr_q + 1'b1;
+      end
+      if (release_load || release_pass) begin
+        release_ptr_q <= release_ptr_q + 1'b1;
+      end
+      if (w_done) begin
+        w_ptr_q <= w_ptr_q + 1'b1;
+      end
+
+      if (w_done) begin
+        w_beat_q <= '0;
+      end else if (beat_pop) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+
+      if (aw_skip != discard_done) begin
+        skips_open_q <= aw_skip ? skips_open_q + 1'b1 : skips_open_q - 1'b1;
+      end
+    end
+  end
+
+  // A stopped mark holds, so that a queue entry taken by a later command
+  // cannot revive the sector.
+  for (genvar sector = 0; sector < SectorQueue; sector++) begin : g_sector
+    logic push_here;
+    logic done_here;
+    logic aw_here;
+
+    assign push_here = read_start && (start_ptr_q[SectorPosW-1:0] == sector_pos_t'(sector));
+    assign done_here = done_event && (done_pos == sector_pos_t'(sector));
+    assign aw_here = (aw_fire || aw_skip) && (aw_pos == sector_pos_t'(sector));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stopped_q[sector] <= 1'b0;
+        owes_release_q[sector] <= 1'b0;
+        skip_q[sector] <= 1'b0;
+        beats_q[sector] <= '0;
+      end else begin
+        if (push_here) begin
+          stopped_q[sector] <= 1'b0;
+        end else if (!entry_run_i[sector_q[sector].entry]) begin
+          stopped_q[sector] <= 1'b1;
+        end
+
+        if (done_here) begin
+          owes_release_q[sector] <= request_fire && request_last_q && !request_q.release_use;
+          beats_q[sector] <= engine_stop ? beat_count_t'(engine_beat_q)
+                                         : beat_count_t'(BeatsPerSector);
+        end
+
+        if (aw_here) begin
+          skip_q[sector] <= aw_skip;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (push_here) begin
+        sector_q[sector] <= '{
+            addr: head.addr,
+            entry: head.entry,
+            sector: head.sector,
+            bank: head.bank,
+            slot: slot_q[pop_idx],
+            last: head.last,
+            last_bytes: head.last_bytes
+        };
+      end
+    end
+  end
+
+  // read data of the engine enters the w buffer, release reads return nothing of use
+  logic [BufReadLatency-1:0] keep_q;
   /* verilator lint_off UNUSEDSIGNAL */  // always high, the read credits hold the space
   logic beat_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic beat_valid;
-  beat_data_t beat_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_q <= '0;
+    end else begin
+      keep_q <= {keep_q[BufReadLatency-2:0], request_fire && request_keep_q};
+    end
+  end
 
   mpim_fifo #(
     .data_t(beat_data_t),
@@ -431,62 +656,21 @@ module mpim_wb_sender
   ) u_w_buffer (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(opbuf_wb_rd_valid_i),
+    .push_valid_i(opbuf_wb_rd_valid_i && keep_q[BufReadLatency-1]),
     .push_data_i (opbuf_wb_rd_data_i),
     .push_ready_o(beat_push_ready),
     .pop_valid_o (beat_valid),
     .pop_data_o  (beat_data),
-    .pop_ready_i (w_fire),
+    .pop_ready_i (beat_pop),
     /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
     .count_o     ()
     /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // aw and w
-  logic track_ready;
+  // responses come back in write order
   logic track_valid;
   write_track_t track_head;
-  logic [1:0] w_open_q;
-  beat_idx_t w_beat_q;
-  logic [FullBeatsW-1:0] full_beats;
-  beat_strb_t w_strb;
 
-  assign wb_vp_aw_valid_o = aw_info_valid && (granted_q != '0) && track_ready;
-  assign wb_vp_aw_o = aw_info.addr;
-  assign aw_fire = wb_vp_aw_valid_o && vp_wb_aw_ready_i;
-
-  assign wb_vp_w_valid_o = (w_open_q != '0) && beat_valid && w_info_valid;
-  assign full_beats = w_info.last ? w_info.last_bytes[SectorOffW:5] : FullBeatsW'(BeatsPerSector);
-
-  always_comb begin
-    if ({1'b0, w_beat_q} < full_beats) begin
-      w_strb = '1;
-    end else if ({1'b0, w_beat_q} == full_beats) begin
-      w_strb = ~({VaultStrbW{1'b1}} << w_info.last_bytes[4:0]);
-    end else begin
-      w_strb = '0;
-    end
-  end
-
-  assign wb_vp_w_o = '{data: beat_data, strb: w_strb, last: (w_beat_q == beat_idx_t'(LastBeat))};
-  assign w_fire = wb_vp_w_valid_o && vp_wb_w_ready_i;
-  assign w_last_fire = w_fire && wb_vp_w_o.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_open_q <= '0;
-      w_beat_q <= '0;
-    end else begin
-      if (aw_fire != w_last_fire) begin
-        w_open_q <= aw_fire ? w_open_q + 1'b1 : w_open_q - 1'b1;
-      end
-      if (w_fire) begin
-        w_beat_q <= w_beat_q + 1'b1;
-      end
-    end
-  end
-
-  // responses come back in write order
   mpim_fifo #(
     .data_t(write_track_t),
     .Depth (WriteTrack)
@@ -494,7 +678,7 @@ module mpim_wb_sender
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(aw_fire),
-    .push_data_i ('{entry: aw_info.entry, sector: aw_info.sector}),
+    .push_data_i ('{entry: aw_entry, sector: sector_q[aw_pos].sector}),
     .push_ready_o(track_ready),
     .pop_valid_o (track_valid),
     .pop_data_o  (track_head),
@@ -509,17 +693,17 @@ module mpim_wb_sender
   assign b_sector_o = track_head.sector;
   assign b_err_o = vp_wb_b_err_i;
 
-  assign aw_entry_o = aw_info.entry;
-  assign w_open_o = (w_open_q != '0);
+  assign aw_entry_o = aw_entry;
+  assign w_open_o = w_pending && !w_skip;
 
-  // data ready but held by the release frontier or the vault
+  // data read but held by the release frontier or the vault
   logic stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= 1'b0;
     end else begin
-      stall_q <= (head_valid && ready_q[pop_idx] && head_run && !head_released)
+      stall_q <= (aw_pending && !aw_stopped && !aw_released)
                  || (wb_vp_aw_valid_o && !vp_wb_aw_ready_i)
                  || (wb_vp_w_valid_o && !vp_wb_w_ready_i);
     end

@@ -39,6 +39,8 @@ module mpim_wb_walker
   // sectors that will not be written, and write responses
   input logic                 drop_valid_i,
   input logic [QueueIdxW-1:0] drop_entry_i,
+  input logic                 release_valid_i,
+  input logic [QueueIdxW-1:0] release_entry_i,
   input logic                 b_valid_i,
   input logic [QueueIdxW-1:0] b_entry_i,
   input sector_idx_t          b_sector_i,
@@ -51,10 +53,12 @@ module mpim_wb_walker
 
   localparam int unsigned Rounds = MaxSectors / NumPorts;
   localparam int unsigned CountW = $clog2(Rounds + 1);
+  localparam int unsigned OpenW = $clog2(2 * Rounds + 1);
 
   typedef logic [QueueIdxW-1:0] entry_t;
   typedef logic [PortSelW-1:0] port_sel_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [OpenW-1:0] open_t;
   typedef logic [WriteErrKeyW-1:0] err_key_t;
 
   // entries still to be walked on this port
@@ -192,8 +196,9 @@ module mpim_wb_walker
   assign item_last_o = ((SectorCntW'(sector_q) + 1'b1) == sectors_q);
   assign item_last_bytes_o = last_bytes_q;
 
-  // per-entry open writes and first write error
-  count_t [QueueDepth-1:0] open_q;
+  // Per-entry open writes and first write error. A sector stays open for its
+  // write response and for its slot release, and a dropped sector closes both.
+  open_t [QueueDepth-1:0] open_q;
   logic [QueueDepth-1:0] err_valid_q;
   sector_idx_t [QueueDepth-1:0] err_sector_q;
 
@@ -201,12 +206,18 @@ module mpim_wb_walker
     logic add;
     logic b_here;
     logic drop_here;
+    logic release_here;
     logic err_take;
+    open_t added;
+    open_t closed;
 
     assign add = current_load && (next_entry_q == entry_t'(entry));
     assign b_here = b_valid_i && (b_entry_i == entry_t'(entry));
     assign drop_here = drop_valid_i && (drop_entry_i == entry_t'(entry));
+    assign release_here = release_valid_i && (release_entry_i == entry_t'(entry));
     assign err_take = b_here && b_err_i && (!err_valid_q[entry] || (b_sector_i < err_sector_q[entry]));
+    assign added = add ? (open_t'(next_count) << 1) : '0;
+    assign closed = open_t'(b_here) + open_t'(release_here) + (open_t'(drop_here) << 1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -217,9 +228,8 @@ module mpim_wb_walker
         open_q[entry] <= '0;
         err_valid_q[entry] <= 1'b0;
       end else begin
-        if (add || b_here || drop_here) begin
-          open_q[entry] <= open_q[entry] + (add ? next_count : '0)
-                           - count_t'(b_here) - count_t'(drop_here);
+        if (add || b_here || drop_here || release_here) begin
+          open_q[entry] <= open_q[entry] + added - closed;
         end
         if (err_take) begin
           err_valid_q[entry] <= 1'b1;

@@ -18,6 +18,7 @@ module mpim_writeback
   /* verilator lint_on UNUSEDSIGNAL */
   output logic       [QueueDepth-1:0] wb_seq_write_done_o,
   output write_err_t [QueueDepth-1:0] wb_seq_write_err_o,
+  output logic       [QueueDepth-1:0] wb_seq_read_busy_o,
 
   // operand buffer
   output logic             [NumPorts-1:0] wb_opbuf_lookup_valid_o,
@@ -163,6 +164,12 @@ module mpim_writeback
   entry_t [NumPorts-1:0] sender_b_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPorts-1:0] sender_stall;
+  logic [NumPorts-1:0] sender_release_valid;
+  entry_t [NumPorts-1:0] sender_release_entry;
+  logic [NumPorts-1:0] sender_engine_busy;
+  entry_t [NumPorts-1:0] sender_engine_entry;
+  logic [NumPorts-1:0] sender_request_busy;
+  entry_t [NumPorts-1:0] sender_request_entry;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic item_valid;
@@ -210,6 +217,8 @@ module mpim_writeback
       .item_last_bytes_o (item_last_bytes),
       .drop_valid_i      (drop_valid),
       .drop_entry_i      (drop_entry),
+      .release_valid_i   (sender_release_valid[port]),
+      .release_entry_i   (sender_release_entry[port]),
       .b_valid_i         (sender_b_valid[port]),
       .b_entry_i         (sender_b_entry[port]),
       .b_sector_i        (b_sector),
@@ -237,6 +246,12 @@ module mpim_writeback
       .entry_run_i                (entry_run),
       .drop_valid_o               (drop_valid),
       .drop_entry_o               (drop_entry),
+      .release_valid_o            (sender_release_valid[port]),
+      .release_entry_o            (sender_release_entry[port]),
+      .engine_busy_o              (sender_engine_busy[port]),
+      .engine_entry_o             (sender_engine_entry[port]),
+      .request_busy_o             (sender_request_busy[port]),
+      .request_entry_o            (sender_request_entry[port]),
       .wb_opbuf_lookup_valid_o    (wb_opbuf_lookup_valid_o[port]),
       .wb_opbuf_lookup_o          (wb_opbuf_lookup_o[port]),
       .opbuf_wb_lookup_ready_i    (opbuf_wb_lookup_ready_i[port]),
@@ -292,6 +307,30 @@ module mpim_writeback
             sector: entry_err_key[entry][SectorIdxW-1:0]
         };
   end
+
+  // Entries with a buffer read that is not yet granted, or that a sender is
+  // about to request. The slot flush of a stopped command waits for them,
+  // because such a read may not be withdrawn and must not meet a freed slot.
+  logic [QueueDepth-1:0] read_busy;
+  logic [QueueDepth-1:0] read_busy_q;
+
+  always_comb begin
+    read_busy = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      read_busy[sender_engine_entry[port]] |= sender_engine_busy[port];
+      read_busy[sender_request_entry[port]] |= sender_request_busy[port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_busy_q <= '0;
+    end else begin
+      read_busy_q <= read_busy;
+    end
+  end
+
+  assign wb_seq_read_busy_o = read_busy_q;
 
   // stalls
   logic stall_q;

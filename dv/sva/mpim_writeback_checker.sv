@@ -19,6 +19,8 @@ module mpim_writeback_checker
   input logic [NumPorts-1:0]                sender_w_open,
   input logic [NumPorts-1:0]                sender_b_valid,
   input logic [NumPorts-1:0][QueueIdxW-1:0] sender_b_entry,
+  input logic [NumPorts-1:0]                sender_release_valid,
+  input logic [NumPorts-1:0][QueueIdxW-1:0] sender_release_entry,
 
   input logic         [NumPorts-1:0] wb_opbuf_lookup_valid_o,
   input slot_lookup_t [NumPorts-1:0] wb_opbuf_lookup_o,
@@ -65,6 +67,8 @@ module mpim_writeback_checker
   logic [NumPorts-1:0][ShadowPtrW:0] shadow_push_q;
   logic [NumPorts-1:0][ShadowPtrW:0] shadow_pop_q;
   logic [QueueDepth-1:0][OpenW-1:0] open_q;
+  logic [QueueDepth-1:0][OpenW-1:0] aw_count_q;
+  logic [QueueDepth-1:0][OpenW-1:0] release_count_q;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_fire
     assign aw_fire[port] = wb_vp_aw_valid_o[port] && vp_wb_aw_ready_i[port];
@@ -77,6 +81,8 @@ module mpim_writeback_checker
       shadow_push_q <= '0;
       shadow_pop_q <= '0;
       open_q <= '0;
+      aw_count_q <= '0;
+      release_count_q <= '0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         if (aw_fire[port]) begin
@@ -89,6 +95,22 @@ module mpim_writeback_checker
       end
       for (int entry = 0; entry < QueueDepth; entry++) begin
         automatic logic [OpenW-1:0] count = open_q[entry];
+        automatic logic [OpenW-1:0] aws = aw_count_q[entry];
+        automatic logic [OpenW-1:0] releases = release_count_q[entry];
+        for (int port = 0; port < NumPorts; port++) begin
+          if (aw_fire[port] && (sender_aw_entry[port] == entry_t'(entry))) begin
+            aws = aws + 1'b1;
+          end
+          if (sender_release_valid[port] && (sender_release_entry[port] == entry_t'(entry))) begin
+            releases = releases + 1'b1;
+          end
+        end
+        if (!({1'b0, entry_t'(entry_t'(entry) - head_ptr[QueueIdxW-1:0])} < queue_fill)) begin
+          aws = '0;
+          releases = '0;
+        end
+        aw_count_q[entry] <= aws;
+        release_count_q[entry] <= releases;
         for (int port = 0; port < NumPorts; port++) begin
           if (aw_fire[port] && (sender_aw_entry[port] == entry_t'(entry))) begin
             count = count + 1'b1;
@@ -138,13 +160,17 @@ module mpim_writeback_checker
     write_done_all_answered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       visible && wb_seq_write_done_o[entry] |-> (open_q[entry] == '0));
+
+    // every slot of a written sector is released before its command is done
+    write_done_all_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visible && wb_seq_write_done_o[entry] |-> (release_count_q[entry] == aw_count_q[entry]));
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic read_fire;
     logic [2:0] bursts_open_q;
     beat_idx_t w_beat_q;
-    beat_idx_t read_beat_q;
 
     assign read_fire = wb_opbuf_rd_valid_o[port] && opbuf_wb_rd_ready_i[port];
 
@@ -152,16 +178,12 @@ module mpim_writeback_checker
       if (!rst_ni) begin
         bursts_open_q <= '0;
         w_beat_q <= '0;
-        read_beat_q <= '0;
       end else begin
         if (aw_fire[port] != (w_fire[port] && wb_vp_w_o[port].last)) begin
           bursts_open_q <= aw_fire[port] ? bursts_open_q + 1'b1 : bursts_open_q - 1'b1;
         end
         if (w_fire[port]) begin
           w_beat_q <= w_beat_q + 1'b1;
-        end
-        if (read_fire) begin
-          read_beat_q <= read_beat_q + 1'b1;
         end
       end
     end
@@ -232,13 +254,17 @@ module mpim_writeback_checker
       b_fire[port]
       |-> (sender_b_entry[port] == shadow_q[port][shadow_pop_q[port][ShadowPtrW-1:0]]));
 
-    // buffer reads in sector order, one release per sector
+    // a slot is released only on the last beat, and only once its command can no
+    // longer stop, because the flush of a stopped command frees its slots
     read_release_on_eighth :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_opbuf_rd_valid_o[port]
-      |-> (wb_opbuf_rd_o[port].beat == read_beat_q)
-          && (wb_opbuf_rd_o[port].release_use
-              == (read_beat_q == beat_idx_t'(BeatsPerSector - 1))));
+      wb_opbuf_rd_valid_o[port] && wb_opbuf_rd_o[port].release_use
+      |-> (wb_opbuf_rd_o[port].beat == beat_idx_t'(BeatsPerSector - 1)));
+
+    release_when_released :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sender_release_valid[port]
+      |-> read_fire && wb_opbuf_rd_o[port].release_use && released(sender_release_entry[port]));
   end
 
 endmodule
