@@ -17,6 +17,7 @@ module mpim_seq_drain
 
     // progress of the units
     input logic     [QueueDepth-1:0] src_done_i,
+    input logic     [QueueDepth-1:0] wb_read_busy_i,
     input cmd_ptr_t                  lanes_done_ptr_i,
 
     // slot flush, one entry per pulse
@@ -66,8 +67,9 @@ module mpim_seq_drain
   end
 
   // lowest index first. The ready vector is a cycle old, so it is masked with the owed
-  // flushes of this cycle to avoid a second pulse for the entry picked last cycle.
-  assign candidates = ready_q & owed;
+  // flushes of this cycle to avoid a second pulse for the entry picked last cycle. A
+  // writeback read of the entry that is not yet granted holds its flush.
+  assign candidates = ready_q & owed & ~wb_read_busy_i;
 
   always_comb begin
     lower = candidates << 1;

@@ -176,6 +176,7 @@ module mpim_top
   read_err_t [QueueDepth-1:0] fetch_seq_read_err;
   logic [QueueDepth-1:0] wb_seq_write_done;
   write_err_t [QueueDepth-1:0] wb_seq_write_err;
+  logic [QueueDepth-1:0] wb_seq_read_busy;
   logic lanes_seq_flags_valid;
   cmd_idx_t lanes_seq_flags_cmd;
   fp_flags_t lanes_seq_flags;
@@ -335,6 +336,7 @@ module mpim_top
     .fetch_seq_read_err_i(fetch_seq_read_err),
     .wb_seq_write_done_i(wb_seq_write_done),
     .wb_seq_write_err_i(wb_seq_write_err),
+    .wb_seq_read_busy_i(wb_seq_read_busy),
     .lanes_seq_flags_valid_i(lanes_seq_flags_valid),
     .lanes_seq_flags_cmd_i(lanes_seq_flags_cmd),
     .lanes_seq_flags_i(lanes_seq_flags),
@@ -481,6 +483,7 @@ module mpim_top
     .seq_release_ptr_i(seq_release_ptr),
     .wb_seq_write_done_o(wb_seq_write_done),
     .wb_seq_write_err_o(wb_seq_write_err),
+    .wb_seq_read_busy_o(wb_seq_read_busy),
     .wb_opbuf_lookup_valid_o(wb_opbuf_lookup_valid),
     .wb_opbuf_lookup_o(wb_opbuf_lookup),
     .opbuf_wb_lookup_ready_i(opbuf_wb_lookup_ready),

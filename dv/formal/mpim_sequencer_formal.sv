@@ -147,6 +147,7 @@ module mpim_sequencer_formal
       .fetch_seq_read_err_i(fetch_seq_read_err_i),
       .wb_seq_write_done_i(wb_seq_write_done_i),
       .wb_seq_write_err_i(wb_seq_write_err_i),
+      .wb_seq_read_busy_i('0),
       .lanes_seq_flags_valid_i(lanes_seq_flags_valid_i),
       .lanes_seq_flags_cmd_i(lanes_seq_flags_cmd_i),
       .lanes_seq_flags_i(lanes_seq_flags_i),

@@ -138,6 +138,7 @@ module tb_mpim_sequencer;
       .fetch_seq_read_err_i(read_err),
       .wb_seq_write_done_i(write_done),
       .wb_seq_write_err_i(write_err),
+      .wb_seq_read_busy_i('0),
       .lanes_seq_flags_valid_i(flags_valid),
       .lanes_seq_flags_cmd_i(flags_cmd),
       .lanes_seq_flags_i(flags),
