@@ -39,6 +39,7 @@ rtl/mpim_lanes_lookup.sv
 rtl/mpim_lanes_dispatch.sv
 rtl/mpim_lanes_slice.sv
 rtl/mpim_lanes.sv
+rtl/mpim_wb_window.sv
 rtl/mpim_wb_sender.sv
 rtl/mpim_wb_walker.sv
 rtl/mpim_writeback.sv

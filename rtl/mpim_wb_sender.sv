@@ -66,8 +66,6 @@ module mpim_wb_sender
   output logic                 stall_o
 );
 
-  localparam int unsigned WindowDepth = 4;
-  localparam int unsigned WindowIdxW = $clog2(WindowDepth);
   localparam int unsigned SectorQueue = 4;
   localparam int unsigned SectorPosW = $clog2(SectorQueue);
   localparam int unsigned WriteTrack = 32;
@@ -86,22 +84,9 @@ module mpim_wb_sender
   localparam int unsigned FullBeatsW = BeatIdxW + 1;
 
   typedef logic [QueueIdxW-1:0] entry_t;
-  typedef logic [WindowIdxW-1:0] window_idx_t;
-  typedef logic [WindowIdxW:0] window_ptr_t;
   typedef logic [SectorPosW-1:0] sector_pos_t;
   typedef logic [SectorPosW:0] sector_ptr_t;
   typedef logic [FullBeatsW-1:0] beat_count_t;
-
-  typedef struct packed {
-    entry_t entry;
-    round_t round;
-    sector_idx_t sector;
-    port_idx_t bank;
-    operand_e operand;
-    sector_addr_t addr;
-    logic last;
-    logic [SectorOffW:0] last_bytes;
-  } item_t;
 
   typedef struct packed {
     sector_addr_t addr;
@@ -118,173 +103,53 @@ module mpim_wb_sender
     sector_idx_t sector;
   } write_track_t;
 
-  // look-ahead window
-  item_t window_q[WindowDepth];
-  logic [WindowDepth-1:0] ready_q;
-  logic [WindowDepth-1:0] busy_q;
-  slot_idx_t [WindowDepth-1:0] slot_q;
-  window_ptr_t push_ptr_q;
-  window_ptr_t pop_ptr_q;
-  window_ptr_t window_count;
-  window_idx_t push_idx;
-  window_idx_t pop_idx;
-  logic item_push;
-  logic window_pop;
+  // look-ahead window with slot lookups
+  logic head_valid;
+  entry_t head_entry;
+  sector_idx_t head_sector;
+  port_idx_t head_bank;
+  sector_addr_t head_addr;
+  logic head_last;
+  logic [SectorOffW:0] head_last_bytes;
+  logic head_ready;
+  slot_idx_t head_slot;
+  logic head_busy;
+  logic head_pop;
 
-  assign window_count = push_ptr_q - pop_ptr_q;
-  assign push_idx = push_ptr_q[WindowIdxW-1:0];
-  assign pop_idx = pop_ptr_q[WindowIdxW-1:0];
-  assign item_ready_o = (window_count != window_ptr_t'(WindowDepth));
-  assign item_push = item_valid_i && item_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_ptr_q <= '0;
-      pop_ptr_q  <= '0;
-    end else begin
-      if (item_push) begin
-        push_ptr_q <= push_ptr_q + 1'b1;
-      end
-      if (window_pop) begin
-        pop_ptr_q <= pop_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (item_push) begin
-      window_q[push_idx] <= '{
-          entry: item_entry_i,
-          round: item_round_i,
-          sector: item_sector_i,
-          bank: item_bank_i,
-          operand: item_operand_i,
-          addr: item_addr_i,
-          last: item_last_i,
-          last_bytes: item_last_bytes_i
-      };
-    end
-  end
-
-  // lookups, oldest waiting item first, repeated until the result is ready
-  logic [WindowDepth-1:0] occupied;
-  logic [WindowDepth-1:0] lookup_wanted;
-  logic lookup_any;
-  window_idx_t lookup_idx;
-  logic lookup_valid_q;
-  slot_lookup_t lookup_q;
-  window_idx_t lookup_item_q;
-  logic lookup_load;
-  logic lookup_fire;
-  logic answer_valid;
-  window_idx_t answer_idx;
-  logic answer_ready;
-
-  for (genvar item = 0; item < WindowDepth; item++) begin : g_occupied
-    window_idx_t age;
-
-    assign age = window_idx_t'(item) - pop_idx;
-    assign occupied[item] = ({1'b0, age} < window_count);
-    assign lookup_wanted[item] = occupied[item] && !ready_q[item] && !busy_q[item];
-  end
-
-  always_comb begin
-    lookup_any = 1'b0;
-    lookup_idx = pop_idx;
-    for (int age = WindowDepth - 1; age >= 0; age--) begin
-      if (lookup_wanted[pop_idx+window_idx_t'(age)]) begin
-        lookup_any = 1'b1;
-        lookup_idx = pop_idx + window_idx_t'(age);
-      end
-    end
-  end
-
-  assign lookup_fire = lookup_valid_q && opbuf_wb_lookup_ready_i;
-  assign lookup_load = lookup_any && (!lookup_valid_q || lookup_fire);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
-    end else if (lookup_load) begin
-      lookup_valid_q <= 1'b1;
-    end else if (lookup_fire) begin
-      lookup_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_load) begin
-      lookup_q <= '{
-          bank: window_q[lookup_idx].bank,
-          cmd: cmd_idx_t'(window_q[lookup_idx].entry),
-          operand: window_q[lookup_idx].operand,
-          round: window_q[lookup_idx].round
-      };
-      lookup_item_q <= lookup_idx;
-    end
-  end
-
-  assign wb_opbuf_lookup_valid_o = lookup_valid_q;
-  assign wb_opbuf_lookup_o = lookup_q;
-
-  mpim_fifo #(
-    .data_t(window_idx_t),
-    .Depth (WindowDepth)
-  ) u_answer_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(lookup_fire),
-    .push_data_i (lookup_item_q),
-    /* verilator lint_off PINCONNECTEMPTY */  // one lookup in flight per busy item at most
-    .push_ready_o(),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .pop_valid_o (answer_valid),
-    .pop_data_o  (answer_idx),
-    .pop_ready_i (opbuf_wb_lookup_rsp_valid_i),
-    /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+  mpim_wb_window #(
+    .QueueDepth(QueueDepth)
+  ) u_window (
+    .clk_i                      (clk_i),
+    .rst_ni                     (rst_ni),
+    .item_valid_i               (item_valid_i),
+    .item_ready_o               (item_ready_o),
+    .item_entry_i               (item_entry_i),
+    .item_round_i               (item_round_i),
+    .item_sector_i              (item_sector_i),
+    .item_bank_i                (item_bank_i),
+    .item_operand_i             (item_operand_i),
+    .item_addr_i                (item_addr_i),
+    .item_last_i                (item_last_i),
+    .item_last_bytes_i          (item_last_bytes_i),
+    .wb_opbuf_lookup_valid_o    (wb_opbuf_lookup_valid_o),
+    .wb_opbuf_lookup_o          (wb_opbuf_lookup_o),
+    .opbuf_wb_lookup_ready_i    (opbuf_wb_lookup_ready_i),
+    .opbuf_wb_lookup_rsp_valid_i(opbuf_wb_lookup_rsp_valid_i),
+    .opbuf_wb_lookup_rsp_i      (opbuf_wb_lookup_rsp_i),
+    .head_valid_o               (head_valid),
+    .head_entry_o               (head_entry),
+    .head_sector_o              (head_sector),
+    .head_bank_o                (head_bank),
+    .head_addr_o                (head_addr),
+    .head_last_o                (head_last),
+    .head_last_bytes_o          (head_last_bytes),
+    .head_ready_o               (head_ready),
+    .head_slot_o                (head_slot),
+    .head_busy_o                (head_busy),
+    .head_pop_i                 (head_pop)
   );
 
-  assign answer_ready = opbuf_wb_lookup_rsp_valid_i && answer_valid && opbuf_wb_lookup_rsp_i.hit
-                        && (opbuf_wb_lookup_rsp_i.state == SlotResultReady);
-
-  for (genvar item = 0; item < WindowDepth; item++) begin : g_item_state
-    logic answered;
-
-    assign answered = opbuf_wb_lookup_rsp_valid_i && answer_valid
-                      && (answer_idx == window_idx_t'(item));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ready_q[item] <= 1'b0;
-        busy_q[item]  <= 1'b0;
-      end else begin
-        if (item_push && (push_idx == window_idx_t'(item))) begin
-          ready_q[item] <= 1'b0;
-        end else if (answered && answer_ready) begin
-          ready_q[item] <= 1'b1;
-        end
-        if (lookup_load && (lookup_idx == window_idx_t'(item))) begin
-          busy_q[item] <= 1'b1;
-        end else if (answered) begin
-          busy_q[item] <= 1'b0;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (answered && answer_ready) begin
-        slot_q[item] <= opbuf_wb_lookup_rsp_i.slot;
-      end
-    end
-  end
-
   // oldest item, read once its slot is result-ready, or dropped once its command stopped
-  /* verilator lint_off UNUSEDSIGNAL */  // round and operand only serve the lookup
-  item_t head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic head_valid;
   logic head_run;
   logic head_drop;
   logic sector_room;
@@ -292,12 +157,10 @@ module mpim_wb_sender
   logic read_start;
   logic skip_drop;
 
-  assign head = window_q[pop_idx];
-  assign head_valid = (window_count != '0);
-  assign head_run = entry_run_i[head.entry];
-  assign head_drop = head_valid && !head_run && !busy_q[pop_idx] && !skip_drop;
-  assign read_start = head_valid && head_run && ready_q[pop_idx] && engine_free && sector_room;
-  assign window_pop = read_start || head_drop;
+  assign head_run = entry_run_i[head_entry];
+  assign head_drop = head_valid && !head_run && !head_busy && !skip_drop;
+  assign read_start = head_valid && head_run && head_ready && engine_free && sector_room;
+  assign head_pop = read_start || head_drop;
 
   // sectors from their first buffer read to their last w beat and their slot release
   sector_t sector_q[SectorQueue];
@@ -397,9 +260,9 @@ module mpim_wb_sender
 
   always_ff @(posedge clk_i) begin
     if (read_start) begin
-      engine_entry_q <= head.entry;
-      engine_bank_q  <= head.bank;
-      engine_slot_q  <= slot_q[pop_idx];
+      engine_entry_q <= head_entry;
+      engine_bank_q  <= head_bank;
+      engine_slot_q  <= head_slot;
     end
   end
 
@@ -500,7 +363,7 @@ module mpim_wb_sender
 
   assign skip_drop = aw_skip;
   assign drop_valid_o = aw_skip || head_drop;
-  assign drop_entry_o = aw_skip ? aw_entry : head.entry;
+  assign drop_entry_o = aw_skip ? aw_entry : head_entry;
 
   // w, or the beats of a skipped sector dropped
   logic w_pending;
@@ -624,13 +487,13 @@ module mpim_wb_sender
     always_ff @(posedge clk_i) begin
       if (push_here) begin
         sector_q[sector] <= '{
-            addr: head.addr,
-            entry: head.entry,
-            sector: head.sector,
-            bank: head.bank,
-            slot: slot_q[pop_idx],
-            last: head.last,
-            last_bytes: head.last_bytes
+            addr: head_addr,
+            entry: head_entry,
+            sector: head_sector,
+            bank: head_bank,
+            slot: head_slot,
+            last: head_last,
+            last_bytes: head_last_bytes
         };
       end
     end
