@@ -190,7 +190,7 @@ module mpim_wb_sender
   // carries the slot release only if the command is already released,
   // because a command that stops before its release has its slots freed by
   // the flush. Otherwise a second read of the last beat, whose data is
-  // dropped, gives the release back once the AW has gone.
+  // dropped, gives the release back once the command is released.
   logic request_valid_q;
   buf_rreq_t request_q;
   entry_t request_entry_q;
@@ -204,15 +204,21 @@ module mpim_wb_sender
   assign request_fire = request_valid_q && opbuf_wb_rd_ready_i;
   assign request_free = !request_valid_q || request_fire;
 
-  // release reads, in sector order behind the AW
+  // Release reads, in sector order once the reads of a sector are done. A
+  // stopped command's sectors owe nothing, because the flush frees its slots.
   logic release_pending;
+  entry_t release_entry;
+  logic release_stopped;
   logic release_owed;
   logic release_load;
   logic release_pass;
 
-  assign release_pending = (release_ptr_q != aw_ptr_q);
-  assign release_owed = owes_release_q[release_pos] && !skip_q[release_pos];
-  assign release_load = release_pending && release_owed && request_free;
+  assign release_pending = (release_ptr_q != done_ptr_q);
+  assign release_entry = sector_q[release_pos].entry;
+  assign release_stopped = stopped_q[release_pos] || !entry_run_i[release_entry];
+  assign release_owed = owes_release_q[release_pos] && !release_stopped;
+  assign release_load = release_pending && release_owed && entry_released_i[release_entry]
+                        && request_free;
   assign release_pass = release_pending && !release_owed;
 
   // reads of the sector being read, under the credits of the w buffer
@@ -291,7 +297,7 @@ module mpim_wb_sender
           beat: beat_idx_t'(LastBeat),
           release_use: 1'b1
       };
-      request_entry_q <= sector_q[release_pos].entry;
+      request_entry_q <= release_entry;
       request_keep_q  <= 1'b0;
       request_last_q  <= 1'b0;
     end else if (engine_load) begin
