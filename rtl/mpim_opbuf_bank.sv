@@ -174,20 +174,23 @@ module mpim_opbuf_bank
     end
   end
 
-  // A lane read gives way to every sub-bank that a higher-priority lane
-  // request names, picked or not. The blocking test then runs beside the
+  // Every lane port gives way to the sub-bank reserved for the writeback
+  // (wb_own_q). A lane read also gives way to every sub-bank that a
+  // higher-priority lane request names, picked or not. The blocking test then runs beside the
   // arbiters instead of after them, which keeps the grant one gate behind
   // the pick. Two writers or two readers of one kind seldom name one bank in
   // the same cycle, so the lost accesses are rare.
+  sub_mask_t wb_own_q;
   logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_block;
   logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_grant;
 
   always_comb begin
     for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      lane_block[PortWrite][slice] = 1'b0;
-      lane_block[PortA][slice] = (lane_req_sub[PortA][slice] & lane_wanted[PortWrite]) != '0;
+      lane_block[PortWrite][slice] = (lane_req_sub[PortWrite][slice] & wb_own_q) != '0;
+      lane_block[PortA][slice] = (lane_req_sub[PortA][slice]
+                                  & (lane_wanted[PortWrite] | wb_own_q)) != '0;
       lane_block[PortB][slice] = (lane_req_sub[PortB][slice]
-                                  & (lane_wanted[PortWrite] | lane_wanted[PortA])) != '0;
+                                  & (lane_wanted[PortWrite] | lane_wanted[PortA] | wb_own_q)) != '0;
     end
   end
 
@@ -209,7 +212,7 @@ module mpim_opbuf_bank
   assign lane_wr_grant_o = lane_grant[PortWrite];
   assign lane_rd_grant_o = {lane_grant[PortB], lane_grant[PortA]};
 
-  // fills after the lanes
+  // fills after the writeback and the lanes
   logic fill_head_valid;
   slot_fill_t fill_head;
   logic fill_head_kill;
@@ -222,7 +225,7 @@ module mpim_opbuf_bank
 
   assign fill_valid = fill_head_valid && !fill_head_kill;
   assign fill_sub = sub_mask(fill_head.beat[SubBankW-1:0], shift[fill_head.slot[BankSlotW-1:0]]);
-  assign fill_ok = fill_valid && ((fill_sub & lane_taken) == '0);
+  assign fill_ok = fill_valid && ((fill_sub & (lane_taken | wb_own_q)) == '0);
 
   mpim_opbuf_fill_skid #(
     .SlotsPerBank(SlotsPerBank),
@@ -244,15 +247,23 @@ module mpim_opbuf_bank
   );
 
   // Writeback ports are granted from a reservation made one cycle earlier,
-  // which keeps the 32-way arbiters off the request-to-ready paths.
+  // which keeps the 32-way arbiters off the request-to-ready paths. The
+  // reservation also registers the sub-bank that the read will name (the
+  // next beat's when the reserved port is granted now), and the read owns
+  // that sub-bank ahead of the lanes and the fill. Its ready then needs no
+  // lane input. It holds one sub-bank for one cycle and moves on with its
+  // beats, so a lane access loses single cycles. A request that is withdrawn
+  // or names another sub-bank in the grant cycle is not granted, and the
+  // reserved sub-bank idles for that cycle.
   logic [NumPorts-1:0] wb_reserve_q;
   logic [NumPorts-1:0] wb_reserve_d;
+  sub_mask_t [NumPorts-1:0] wb_port_sub;
+  sub_mask_t [NumPorts-1:0] wb_next_sub;
+  sub_mask_t wb_own_d;
   logic [NumPorts-1:0] wb_hit;
-  logic wb_valid;
   logic wb_ok;
   buf_rreq_t wb_sel;
   sub_mask_t wb_sub;
-  sub_mask_t wb_blocked;
 
   mpim_opbuf_arb #(
     .NumReq(NumPorts)
@@ -264,11 +275,30 @@ module mpim_opbuf_bank
     .grant_o(wb_reserve_d)
   );
 
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wb_port
+    logic [SubBankW-1:0] beat_low;
+
+    assign beat_low = wb_rd_i[port].beat[SubBankW-1:0];
+    assign wb_port_sub[port] = sub_mask(beat_low, 1'b0);
+    assign wb_next_sub[port] = sub_mask(beat_low + SubBankW'(wb_rd_grant_o[port]), 1'b0);
+    assign wb_hit[port] = wb_reserve_q[port] && wb_rd_req_i[port]
+                       && ((wb_port_sub[port] & wb_own_q) != '0);
+  end
+
+  always_comb begin
+    wb_own_d = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      wb_own_d |= wb_reserve_d[port] ? wb_next_sub[port] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_reserve_q <= '0;
+      wb_own_q <= '0;
     end else begin
       wb_reserve_q <= wb_reserve_d;
+      wb_own_q <= wb_own_d;
     end
   end
 
@@ -279,20 +309,9 @@ module mpim_opbuf_bank
     end
   end
 
-  assign wb_hit   = wb_reserve_q & wb_rd_req_i;
-  assign wb_valid = (wb_hit != '0);
-  assign wb_sub   = sub_mask(wb_sel.beat[SubBankW-1:0], 1'b0);
-  // The writeback read gives way to every sub-bank that a lane request names,
-  // granted or not, and to a buffered fill even if a flush drops it, which
-  // keeps the lane arbiters and the flush off the writeback ready path.
-  always_comb begin
-    wb_blocked = fill_head_valid ? fill_sub : '0;
-    for (int unsigned port = 0; port < NumLanePorts; port++) begin
-      wb_blocked |= lane_wanted[port];
-    end
-  end
-  assign wb_ok = wb_valid && ((wb_sub & wb_blocked) == '0);
-  assign wb_rd_grant_o = wb_ok ? wb_hit : '0;
+  assign wb_ok = (wb_hit != '0);
+  assign wb_sub = wb_own_q;
+  assign wb_rd_grant_o = wb_hit;
 
   // request stage, one access per sub-bank
   logic [NumSubBanks-1:0] ram_req_d;

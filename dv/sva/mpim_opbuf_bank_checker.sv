@@ -27,6 +27,8 @@ module mpim_opbuf_bank_checker
   input logic      [  NumSubBanks-1:0]                  wb_sub,
   input logic      [  NumSubBanks-1:0]                  lane_taken,
   input logic      [     NumPorts-1:0]                  wb_reserve_q,
+  input logic      [  NumSubBanks-1:0]                  wb_own_q,
+  input logic      [     NumPorts-1:0]                  wb_rd_req_i,
   input logic      [ SlotsPerBank-1:0]                  shift,
   input logic      [ NumLaneReads-1:0]                  lane_rd_grant_o,
   input buf_rreq_t [ NumLaneReads-1:0]                  lane_rd_i,
@@ -94,12 +96,41 @@ module mpim_opbuf_bank_checker
     else $error("lane port %0d picked more than one requester", port);
   end
 
-  // lanes, then fills, then writeback reads
-  assert property (fill_valid && ((fill_sub & lane_taken) == '0) |-> fill_ok)
+  // the reserved writeback read, then lanes, then fills
+  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_wb
+    assert property (lane_ok[port] |-> (lane_sub[port] & wb_own_q) == '0)
+    else $error("lane port %0d took the sub-bank reserved for the writeback", port);
+  end
+
+  assert property (fill_valid && ((fill_sub & (lane_taken | wb_own_q)) == '0) |-> fill_ok)
   else $error("fill refused a free sub-bank");
 
-  assert property (wb_ok |-> ((wb_sub & lane_taken) == '0) && !(fill_valid && (fill_sub == wb_sub)))
-  else $error("writeback read took a sub-bank wanted by a lane access or a fill");
+  assert property (fill_ok |-> (fill_sub & wb_own_q) == '0)
+  else $error("fill took the sub-bank reserved for the writeback");
+
+  assert property ($onehot0(wb_own_q))
+  else $error("writeback reserved more than one sub-bank");
+
+  assert property ((wb_own_q != '0) |-> (wb_reserve_q != '0))
+  else $error("writeback sub-bank reserved without a requester");
+
+  // a grant names the request of its own cycle, on the reserved sub-bank
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wb_grant
+    logic [NumSubBanks-1:0] port_sub;
+
+    assign port_sub = NumSubBanks'(1) << wb_rd_i[port].beat[1:0];
+
+    assert property (wb_rd_grant_o[port]
+                     |-> wb_rd_req_i[port] && wb_reserve_q[port] && (port_sub == wb_own_q))
+    else $error("writeback read %0d granted off its reservation", port);
+
+    assert property (wb_rd_req_i[port] && wb_reserve_q[port] && (port_sub == wb_own_q)
+                     |-> wb_rd_grant_o[port])
+    else $error("writeback read %0d refused on its reserved sub-bank", port);
+  end
+
+  assert property (wb_ok |-> (wb_sub == wb_own_q) && (wb_rd_grant_o != '0))
+  else $error("writeback access off the reserved sub-bank");
 
   assert property (fill_head_valid && fill_head_kill |-> !fill_ok)
   else $error("flushed fill written");
