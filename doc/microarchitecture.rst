@@ -155,30 +155,47 @@ granted slot moves to FILLING with a use count of one and records
 
 Access ports. A bank has one fill, one result-write, one lane A, one lane
 B and one writeback-read port, and a sub-bank grants one access per cycle
-in the order result write, A read, B read, fill, writeback read. A lane
-read gives way to every sub-bank named by a result-write request of its
-bank in the same cycle, and a B read also to every sub-bank named by an A
-read request, whether or not that request is picked by its own port. The
+in the order writeback read, result write, A read, B read, fill. The
+writeback port is reserved one cycle ahead. Each cycle the bank picks,
+round-robin, one of the writeback requesters that name it and registers
+that requester together with the sub-bank its read will name in the next
+cycle, which is the sub-bank of its current beat, or of the following beat
+when it is granted in the same cycle. In the next cycle that sub-bank
+belongs to the writeback, and the lane ports and the fill give way to it
+whether or not the read arrives. The read is granted when its requester
+still names the reserved sub-bank. A request that was withdrawn or names
+another sub-bank is not granted, and the sub-bank idles for that cycle.
+The writeback ready therefore depends only on the request and on
+registered state. The writeback can come first because a reservation holds
+one sub-bank for one cycle and a streaming read moves to the next sub-bank
+every cycle, so a lane access loses single cycles, which the lanes'
+read-ahead absorbs.
+
+A lane read gives way to every sub-bank named by a result-write request of
+its bank in the same cycle, and a B read also to every sub-bank named by an
+A read request, whether or not that request is picked by its own port. The
 test then runs beside the port arbiters rather than after them, which
 keeps the grant one gate behind the pick, at the cost of a rare lost read
 cycle when two slices of one kind name the bank. Fills give way to the
-sub-banks of the granted lane accesses. Lane
-accesses come first because a lane reader that loses a cycle can only
-catch up while the lanes stall. The lane ports choose round-robin among
-the eight slices that name the bank, and each lane reader chooses among
-the 32 banks' registered outputs of its kind.
+sub-banks of the granted lane accesses and of the writeback reservation
+(review row AR1). The lane ports choose round-robin among the eight slices
+that name the bank, and each lane reader chooses among the 32 banks'
+registered outputs of its kind.
 
 ============================ ==================================================
 Request                      Ready
 ============================ ==================================================
-lane read, result write      same cycle, when the bank port picks it and no
+lane read, result write      same cycle, when the bank port picks it, no
                              higher-priority lane request of the bank names
-                             its sub-bank
-writeback read or lookup     same cycle, only for the requester that the bank
-                             reserved in the previous cycle (round-robin among
-                             the requesters valid then); a read also waits
-                             while a lane request or a buffered fill of the
-                             bank names its sub-bank
+                             its sub-bank and the writeback has not reserved
+                             it
+writeback read               same cycle, only for the requester reserved in
+                             the previous cycle (round-robin among the
+                             requesters valid then), and only when its beat
+                             lies in the sub-bank registered with the
+                             reservation
+writeback lookup             same cycle, only for the requester reserved in
+                             the previous cycle
 lane lookup                  always
 fill                         from registered state, while the bank's
                              four-beat fill buffer has room
@@ -250,24 +267,43 @@ command with no sector on the port, with ``run`` low or of zero length
 therefore costs the port no cycle.
 
 Sectors enter a window of four in command and index order
-(``mpim_wb_sender``). Their lookups go out oldest first and are repeated
-until the slot is RESULT_READY. The oldest sector is read once it is ready
-and its entry is older than ``seq_release_ptr``, and its reads follow the
-previous sector's last read with no idle cycle. A sector whose command
-stopped running leaves the window without a read. AW is offered only once
-all eight buffer reads of its sector are granted, so W never waits for a
-beat, and the last sector of a command gets WSTRB only for bytes within
-the length.
+(``mpim_wb_window``). Their lookups go out oldest first and are repeated
+until the slot is RESULT_READY. The oldest ready sector is read at once,
+whether or not its command is released, and its reads follow the previous
+sector's last read with no idle cycle. Only the AW waits for
+``seq_release_ptr``. It is offered once all eight buffer reads of its
+sector are granted and its entry is released, so W never waits for a beat
+and a late release costs the port no read time. The last sector of a
+command gets WSTRB only for bytes within the length. The sender offers one
+buffer read at a time from a register and holds it until it is granted.
+
+A slot use may be given back only by a command that can no longer stop,
+because the flush of a stopped command frees its slots. The read of the
+last beat therefore carries ``release_use`` only when the entry is already
+released. A sector read earlier owes its release, and once its command is
+released a second read of its last beat, whose data is dropped, gives the
+use back. The walker counts each sector twice, for its write response and
+for its slot release, so an entry is done only after both.
+
+A sector whose command stops before its AW is skipped. No AW is sent, the
+beats already read leave the W buffer unsent, and an AW behind the skipped
+sector waits until they have, so that a burst never has a gap. The mark
+that a sector's command stopped is kept even if the queue entry is reused.
+Because a read request is held until granted, the writeback reports the
+entries that have a sector being read or a request waiting
+(``wb_seq_read_busy``), and the sequencer holds the slot flush of a stopped
+entry until that bit is low.
 
 The W buffer holds ``2 * BeatsPerSector + max(0, BufReadLatency - 8)``
 beats, 16 at the current latency. Bursts leave back to back only if the
 next sector's eight reads are all granted while the current burst still
-holds its beats. With room for two sectors those reads never wait for the
-current burst to drain, so a read that loses its sub-bank to a lane access
-or a fill for a few cycles does not open a gap. With 12 beats the W-gap
-test lost one beat slot in this way. The buffer is flops because it is
-written and read in the same cycle and the only 256-bit macro has a single
-port.
+holds its beats, and with room for two sectors those reads never wait for
+the current burst to drain. At full size a 16 KiB command has two sectors
+on each port, so both are read while its release is pending. They then
+leave as two back-to-back bursts while the next command's first sector is
+read into the space that the first burst frees. The buffer is flops
+because it is written and read in the same cycle and the only 256-bit
+macro has a single port.
 
 Write responses return in order per port and are matched to entry and
 sector through a 32-entry FIFO. ``wb_seq_write_done[e]`` is high when every
@@ -547,8 +583,9 @@ entry keeps ``run`` until its reads are back.
 
 An entry of non-zero length that was accepted with ``run`` set and whose
 ``run`` later falls owes one ``seq_opbuf_flush``. The flush is issued once
-``fetch_seq_src_done[e]`` is set and ``lanes_seq_done_ptr`` has passed the
-entry, lowest index first and one per cycle, and the entry becomes
+``fetch_seq_src_done[e]`` is set, ``lanes_seq_done_ptr`` has passed the
+entry and ``wb_seq_read_busy[e]`` is low, lowest index first and one per
+cycle, and the entry becomes
 data-complete in the following cycle. ``seq_data_complete[e]`` is high for
 an entry that has executed with every write acknowledged, that never ran,
 or that has been drained in this way.
