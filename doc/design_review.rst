@@ -371,7 +371,7 @@ the second look at the W-gap test gave the cases below.
    * - TB5
      - In the whole buffer the writeback read ready waits for the lane requests of the target bank, each lane request is decoded in all 32 banks, and the ready is collected from all of them (-491.4 ps input to output in ``make synth-mpim_opbuf``).
      - high
-     - None yet. A registered writeback read ready, or lane requests known one cycle ahead, would remove the path.
+     - See LA3.
      - ``make synth-mpim_opbuf`` (listed).
    * - TB6
      - A waiting host write longer than 256 B, or a third waiting write, stayed in the write issue stage and held later writes and descriptors.
@@ -381,10 +381,57 @@ the second look at the W-gap test gave the cases below.
    * - TB7
      - The W-gap test lost W beat slots on the merged RTL. The release of the next command reached the writeback about 12 cycles after its sectors were due, and its buffer reads started only after the release, which with reads that lose their sub-banks to fills exceeds the test's allowance.
      - medium
-     - None landed. Reading a sector ahead of its release, with only the AW and the slot release waiting for the frontier, removed the loss at four ports, but it makes a burst's last W beat wait for a separate release read and was not run at full size.
+     - See LA4.
      - ``wgap`` (listed).
    * - TB8
      - CI ran the full-size testbench builds and rebuilt every mutant copy from scratch, and took 6,788 s on eight cores, close to the two-hour limit that applies on two cores.
      - high
      - The full-size lines run in ``make test-full``, each unit testbench runs one seed in CI, lint and elab run in parallel on six or more cores, and mutant copies keep their mutated modules as separate classes so that the compiler cache serves the rest.
      - ``.ci/run``.
+
+Lane link, writeback order and read-error amendment
+---------------------------------------------------
+
+The links of lane sources, the writeback's look-ahead at full size, the
+timing runs of the whole buffer and the lanes, and the new link tests gave
+the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LA1
+     - Lane operations never linked, so a chain of dependent lane operations waited for each producer to be data-complete and read memory.
+     - medium
+     - Source A of a lane operation links like a COPY source. The link and a fresh result slot in the same bank are granted together in one cycle, under the link cap, so the result slot never takes the reserve. The lanes read A from the producer's slot once it is RESULT_READY and write the result into the fresh slot, and the slot table gives the producer's use back one cycle after the result is written, or through the flush of the reader. Source B is not linked: the lanes end a B use with a release that names only the slot, so after a flush of a cancelled reader the slot table could not tell whether that use was already given back.
+     - ``forward_link`` (lane reader round), ``lane_link`` (source A rounds), buffer testbench (result links), ``make model`` (scripts 2 to 4). Source B links are listed as missing.
+   * - LA2
+     - The model of lane links showed that a link must be refused when the lanes end the last use of the slot in the same cycle, that the lanes must wait for RESULT_READY on a linked source, and that a fresh slot requested after the link deadlocks without a cap.
+     - high
+     - Every release event of the slot, the slot table's own included, refuses a link in that cycle. A linked source is read only when the lookup reports it ready. The fresh slot is taken in the link's own cycle.
+     - ``make model-pipe-scripts`` (each changed rule fails, the built rules pass).
+   * - LA3
+     - In the whole buffer the writeback read ready waited for the lane requests of the bank (-491.4 ps, TB5).
+     - high
+     - The writeback reservation made one cycle ahead also registers the sub-bank its read will name, and that sub-bank belongs to the writeback in the next cycle. Lane ports and the fill give way to it, so the writeback ready needs no lane input. The lane readies still fail (listed).
+     - ``make test-opbuf`` (reservation model), bank checker, ``make synth-mpim_opbuf``.
+   * - LA4
+     - The writeback read a sector only after its command's release, which reached it about 12 cycles after the sector was due, and the W-gap test lost 45 beat slots at full size.
+     - medium
+     - Buffer reads run ahead of the release and only the AW waits for it. A slot use is given back only by a released command, with a second read of the last beat for a sector read earlier. Because a read request is held until granted, the sequencer holds the slot flush of a stopped entry until none of its writeback reads waits, which is a change to the drain order.
+     - ``wgap`` (2 slots lost at full size, listed), writeback checker.
+   * - LA5
+     - The lanes' done pointer was computed from the sequencer's head in the cycle it moved (-66.8 ps in ``make synth-mpim_lanes``).
+     - medium
+     - The head is taken one cycle late. The pointer can only fall behind, which delays a drain by a cycle.
+     - ``make synth-mpim_lanes``, lanes checker.
+   * - LA6
+     - With read errors on source A sector 5 and source B sector 1 of one add, the reference model named A and the RTL named B. "The lowest failing sector offset, A before B" did not say which order decides.
+     - low
+     - The record names the failing sector of lowest offset in its operand, and source A when both fail at the same offset. The model follows.
+     - ``read_error_order``.

@@ -53,43 +53,48 @@ Unit                    Cells     Slack    Worst path
 ``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
 (one of 32)                                (input to output)
 ``mpim_host_port``      364,797   +65.5    host AW to host W ready (input to
-                                           output)
+                                           output), before the W streamer's
+                                           single beat select
 ``mpim_regs``           38,216    +548.3   APB address into the region table
 ``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
-                                           release pointer
+                                           release pointer, before the writeback
+                                           busy mask of the flush
 ``mpim_writeback``      1,129,987 +153.5   command table into a walker's
-                                           open-write count (earlier run of the
-                                           same RTL)
+                                           open-write count, before the reads
+                                           ahead of the release
 ``mpim_fetch_walker``   24,715    +208.9   entry run flag to the walker's tag
-(one of 32)                                claim (input to output)
+(one of 32)                                claim (input to output), before the
+                                           lane-link change
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
-                                           tree
-``mpim_opbuf_bank``     55,567    +96.7    lane result-write request to a
-(one of 32)                                writeback read grant (input to output)
+                                           tree, before the lane-link change
+``mpim_opbuf_bank``     63,504    +34.9    link request into the free count
+(one of 32)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
-``mpim_lanes``          2,007,208          netlist only, see below
-``mpim_opbuf``          2,468,328 -491.4   a lane read request through a bank to
-                                           a writeback read ready (input to
-                                           output), before the link-cap change
-                                           of the slot table
+``mpim_lanes``          2,007,075 +147.6   a slice's opcode into the ALU sum,
+                                           before the lane-link change
+``mpim_opbuf``          2,446,696 -350.1   a lane result-write request through a
+                                           bank to a lane read ready (input to
+                                           output), before the lane-link change
 ======================= ========= ======== ========================================
 
-The ``mpim_opbuf`` row was run with the bank as it was before the link cap
-became a single compare of the free count (55,798 cells, +40.3 ps), so its
-bank figures differ slightly from the bank row. In ``mpim_fetch`` the
-registered entry class and work masks leave the command-table inputs with
-no logic before the walkers, and the worst input path is the live ``run``
-bit fanned out to the 32 walkers (+76.5 ps). In the whole buffer the input-to-output
-paths fail. The writeback read ready waits for the lane requests of the
-bank, and every lane request is decoded in all 32 banks and its ready is
-collected from all of them. The lane request fields also reach the 32 banks
-unbuffered in this netlist (-74.8 ps with no logic), which a placed design
-would buffer. The register-to-register paths have +542.6 ps.
+Rows marked "before" were run on the RTL before the named change of the
+last round of work and have not been rerun on the landed RTL. The
+integer-and-move units, run with ``FpEnable = 0``, give ``mpim_regs``
+38,603 cells at +548.8 ps and ``mpim_sequencer`` 158,826 cells at +85.2 ps
+(before the writeback busy mask).
 
-The following runs have not been completed on this RTL: the timing of ``mpim_lanes``, the three units of the integer-and-move build
-and both blocks. They were started on a machine shared with other jobs, where
-memory was exhausted and the load was about five times the core count, and
-were stopped unfinished. The timing of ``mpim_lanes`` reads 2.0 million
-cells, and OpenSTA takes about 4 kB per cell in these runs, so it needs about
-8 GB on its own.
+The lanes' done pointer took the sequencer's head in the cycle it moved
+(-66.8 ps into the done pointer), and the head is now taken one cycle
+late. In the whole buffer the writeback read ready no longer waits for the
+lane requests (-491.4 ps before). The lane readies still fail. Of the
+-350.1 ps path, about 450 ps is the lane request field driving the 32 banks
+unbuffered, 324 ps the bank and 273 ps the OR of the 32 bank grants, and
+the same input reaches the bank pins with no logic at -64.5 ps. A
+placed design would buffer the fanout, which leaves the path near zero
+slack. The register-to-register paths of the buffer have +958.1 ps.
+
+The block runs of both builds have not been completed. The whole-buffer
+run reads 2.4 million cells and takes about 50 minutes of synthesis, and
+the lanes run about the same, so the block runs were left for a machine
+with no other jobs.

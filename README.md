@@ -48,17 +48,20 @@ What the current RTL does, as exercised by the tests listed below:
   F64, round to nearest even with subnormals kept, canonical NaN and sticky
   flags over the elements within the length, from one fused multiply-add
   datapath per lane pair (32 in all).
-- Ordering between commands: a COPY whose source sector is a whole sector
-  of the one queued command writing that range, with the result in the
-  same bank, is linked to that command's result slot in the buffer. Other
-  sources that meet an older destination are read from memory after that
+- Ordering between commands: source A of a COPY or of a lane operation
+  whose sector is a whole sector of the one queued command writing that
+  range, with the result in the same bank, is linked to that command's
+  result slot in the buffer, and a linked lane operation writes its result
+  into a fresh slot. Other sources that meet an older destination, source
+  B of a lane operation among them, are read from memory after that
   command is data-complete. Writes are released behind a frontier that
   stops at faults, at open or failed reads and at host waits.
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
   SLVERR refusal when the 32-entry queue is full.
-- Precise faults: READ_ERROR names the lowest failing sector, A before B.
+- Precise faults: READ_ERROR names the failing sector of lowest offset,
+  source A when both fail at that offset.
   Slots of a command cancelled or faulted in flight are flushed once its
   reads are back and the lanes have passed it, so repeated faults never
   exhaust the buffer.
@@ -68,14 +71,14 @@ What the current RTL does, as exercised by the tests listed below:
   ENGINE_READ_TAGS (1 to 32), an operand buffer of 32 banks with one port
   per access kind and a reserve for the oldest command, eight skewed lane
   slices at one sector per cycle, and per-port writeback walkers that look
-  four sectors ahead.
+  four sectors ahead and read the buffer ahead of the release.
 - APB registers, interrupt causes and 64-bit activity counters.
 - Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
   has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-Lane operations do not take a source from an older command's result in
-the buffer. They wait for that command to be data-complete, which the
-specification allows. See the known issues.
+Source B of a lane operation does not take its data from an older
+command's result in the buffer. It waits for that command to be
+data-complete and reads memory. See the known issues.
 
 ## Use
 
@@ -138,36 +141,34 @@ simulation jobs (load average 20 to 30).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and 34 four-port lines pass (38 passed, 0 failed); the added `lower_read_tags` and four corner-case lines pass on `intmove4` | `make test` |
 | Coverage of the four-port runs, merged | 98.7% of lines, 98.3% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | the target, host-share, host-latency, pass-through and W-gap lines ran on this RTL and fail only as listed; 15 of 16 other chosen `full` lines pass on the RTL before the last two RTL changes (the AR hold after a lower ENGINE_READ_TAGS and the zero-length writer rule): `random_mix`, `random_fp_mix`, `random_overlap`, `dependent_chains`, `stream`, `copy_ring`, `link_held_producer`, `forward_link`, `host_hold_pieces`, `host_wait_disjoint`, `overlap_offset`, `error_after_forward`, `write_before_fetch` and the two target tests below; `wgap` fails as listed. The other full-size lines were not rerun | `make test-full` |
+| Full-size tests | on the landed RTL 22 `full` lines ran: `target_lanes` 1 and 2, `target_copy`, `target_host_share` 2, `target_host_share_ports` 1 and 2, `passthrough`, `random_mix` 1, `dependent_chains` 1, `forward_link`, `link_stale_producer`, `lane_link_error`, `link_held_producer`, `stream` and `copy_ring` pass; `wgap`, `lane_link`, `random_chain` 1, `target_host_share` 1, `target_host_latency`, `host_latency_phases` and `reset_traffic` 1 fail as listed. The other full-size lines were not rerun | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field | `make test-sequencer` |
-| Operand buffer testbench | two configurations, one seed in CI; three seeds each passed on the bank and slot-table changes separately | `make test-opbuf` |
+| Operand buffer testbench | two configurations, three seeds each, with the writeback reservation modelled and result links checked | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
 | Mutants | 30 rows of deliberate test bugs: 27 killed, M12 waived as equivalent, M20 and M21 survive and are listed; the compiler cache served 91% of the copies' compiler calls | `make mutants` |
 | CI time | 1,586 s on eight shared cores (lint and elab side by side 1,001 s, formal 194 s, tests 1,265 s, mutants 1,586 s); the two-core time is not known | `.ci/run` |
-| Ordering protocol model | no error in 815,549 states (model unchanged, not rerun) | `make model` |
-| Pipeline model | no error in 2,850,420 states, with the landed link rules | `make model` |
+| Ordering protocol model | no error in 815,549 states | `make model` |
+| Pipeline model | no error in 4,454,999 states with links of lane sources A and B (510 s with four threads on a loaded machine, over the time limit of `make model`); each changed link rule of the four scripts fails and the built rules pass | `make model`, `make model-pipe-scripts` |
 
 The four performance targets of `doc/interface.rst` were measured by the
-top-level tests at full size (`make test-full`). Rows marked * ran on the
-RTL before its last two changes (the AR hold after a lower
-ENGINE_READ_TAGS and the zero-length writer rule), which do not act in
-these tests. Each missed target is in the known issues.
+top-level tests at full size (`make test-full`) on the landed RTL. Each
+missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 94.9% (82.3% to the last record) * | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 96.0% (83.4% to the last record) | at least 90% | `target_lanes` seed 2 |
-| Vault data-beat slots carrying data, 16 KiB copy stream | 87.6% (77.2% to the last record) * | at least 85% | `target_copy` |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 96.0% (86.6% to the last record) | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 96.9% (86.6% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Vault data-beat slots carrying data, 16 KiB copy stream | 89.8% (78.6% to the last record) | at least 85% | `target_copy` |
 | Added latency of a host read with no hazard, idle | 4 cycles | at most 4 | `host_latency_phases` |
-| Added latency of a host read with no hazard, under load | 29 cycles (28 and mean 5.7 in `host_latency_phases`) | at most 4 | `target_host_latency` |
+| Added latency of a host read with no hazard, under load | 16 cycles (28 and mean 5.5 in `host_latency_phases`) | at most 4 | `target_host_latency` |
 | Added latency of a host read with no hazard, behind other IDs, behind a held read | 4 and 6 cycles | at most 4 | `host_latency_phases` |
-| Host share of a port's data beats, 64-B accesses over eight ports | 6.5% | at least 12.5% | `target_host_share` seed 1 |
-| Host share of a port's data beats, 256-B accesses over eight ports | 13.7% | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.0% and 30.3% | at least 12.5% | `target_host_share_ports` |
+| Host share of a port's data beats, 64-B accesses over eight ports | 6.0% | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses over eight ports | 15.5% | at least 12.5% | `target_host_share` seed 2 |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.5% and 33.1% | at least 12.5% | `target_host_share_ports` |
 | Pass-through read bandwidth, 64-B reads, latency 100 to 250 | 10.4 B per cycle | none specified | `passthrough` |
 | Pass-through read bandwidth, 256-B reads, latency 100 to 250 | 28.7 B per cycle | none specified | `passthrough` |
-| W beat slots lost between due sectors, zero-latency copy stream | 45 | 0 | `wgap` |
+| W beat slots lost between due sectors, zero-latency copy stream | 2 | 0 | `wgap` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
 described in `doc/synthesis.rst`. A unit built from parts takes the parts'
@@ -175,17 +176,21 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready | `make synth-mpim_host_port` |
+| `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready, before the W streamer's single beat select | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
-| `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer | `make synth-mpim_sequencer` |
+| `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
-| `mpim_fetch_walker` (one of 32) | 24,715 | +208.9 | entry run flag to the tag claim | `make synth-mpim_fetch_walker` |
-| `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree | `make synth-mpim_fetch` |
-| `mpim_opbuf_bank` (one of 32) | 55,567 | +96.7 | lane result-write request to a writeback read grant | `make synth-mpim_opbuf_bank` |
-| `mpim_opbuf` | 2,468,328 | -491.4 | lane read request through a bank to the writeback read ready (run before the link-cap change of the slot table) | `make synth-mpim_opbuf` |
-| `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | inside the multiplier | `make synth-mpim_lanes_fma` |
-| `mpim_lanes` | 2,007,208 | not timed | netlist of the RTL after the scalar fix; the timing run did not finish for lack of memory | `make synth-mpim_lanes` |
-| `mpim_writeback` | 1,129,987 | +153.5 | command table into a walker's open-write count | `make synth-mpim_writeback` |
+| `mpim_fetch_walker` (one of 32) | 24,715 | +208.9 | entry run flag to the tag claim, before the lane-link change | `make synth-mpim_fetch_walker` |
+| `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change | `make synth-mpim_fetch` |
+| `mpim_opbuf_bank` (one of 32) | 63,504 | +34.9 | link request into the free count | `make synth-mpim_opbuf_bank` |
+| `mpim_opbuf` | 2,446,696 | -350.1 | lane result-write request through a bank to a lane read ready, before the lane-link change | `make synth-mpim_opbuf` |
+| `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | operand B into the first stage of the low-half datapath | `make synth-mpim_lanes_fma` |
+| `mpim_lanes` | 2,007,075 | +147.6 | a slice's opcode into the ALU sum, before the lane-link change | `make synth-mpim_lanes` |
+| `mpim_writeback` | 1,129,987 | +153.5 | command table into a walker's open-write count, before the reads ahead of the release | `make synth-mpim_writeback` |
+
+Rows marked "before" were run on the RTL before the named change and
+have not been rerun on the landed RTL; `doc/synthesis.rst` gives the
+integer-and-move units.
 
 ## Known issues
 
@@ -199,41 +204,51 @@ listed in `dv/tests/known_issues.txt`.
   is data-complete and read memory, which is correct but serializes
   dependent lane operations through source B. The lanes end a B use by
   slot alone, so a flush could not tell whether a linked B use was
-  already given back.
+  already given back. `lane_link` and `random_chain` expect B links and
+  fail on those read counts only (listed); their images, records, source
+  A links and negative rounds match.
 - The link cap refuses a link while a bank has only its reserve free, also
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap, with a cap on the
   slots held for younger commands, or with neither, at a queue of three;
   larger sizes are not model-checked.
-- The whole operand buffer misses timing by 491.4 ps (`make
-  synth-mpim_opbuf`) on the path from a lane read request through the
-  target bank to the writeback read ready. The writeback read waits for
-  the bank's lane requests, each lane request is decoded in all 32 banks,
-  and the ready is collected from all of them. The fix needs a registered
-  writeback read ready or lane requests known one cycle ahead. The block
+- The whole operand buffer misses timing (`make synth-mpim_opbuf`, figure
+  in the synthesis table) on the paths from a lane request through the
+  target bank to a lane ready. Each lane request is decoded in all 32
+  banks and its ready is collected from all of them. The writeback read
+  ready no longer waits for lane requests. Registered lane readies behind
+  a two-entry request skid per lane reader and writer were tried
+  (-185.9 ps left, on the writeback read ready), but they lengthen the lane
+  read latency that the lanes checker fixes and were not landed. The block
   runs (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to
   the end, and `make pnr` has not been run.
 - The host-latency target is missed under load: a 64-B host read with no
-  hazard gains exactly 4 cycles idle and at most 4 behind other IDs, but
-  up to 29 under engine load (mean 5.7) and up to 6 behind a held read
-  (`target_host_latency`, `host_latency_phases`). A host burst that has started holds host R until its last
-  vault beat, and the vault returns beats of different IDs interleaved, so
-  a read behind it waits. Meeting the target there would need interleaved
-  host R bursts, which the interface does not allow today.
+  hazard gains exactly 4 cycles idle and behind other IDs, but up to 16
+  under engine load in `target_host_latency`, up to 28 (mean 5.5) in
+  `host_latency_phases`, and up to 6 behind a held read. Under load nearly
+  all of it lies between the first vault R beat and the host R beat (up
+  to 26 cycles): the vault returns the two 32-byte halves of one 64-byte
+  host beat far apart, interleaved with engine beats, and the host beat
+  waits for both. Behind a held read the host AR waits up to 4 cycles in
+  the accept stage for the earlier access.
 - The host-share target is missed for 64-B host accesses spread over eight
-  ports: 6.5% against 12.5% (`target_host_share` seed 1). Host traffic
-  aimed at two ports gets 24.0% with 64-B and 30.3% with 256-B
-  accesses (`target_host_share_ports`), so the vault port keeps the host's
-  share, and the spread case is probably limited by the 32 host return
-  slots, which the test does not separate.
-- The W-gap test fails at full size (`wgap`). The release of the next
-  command reaches the writeback about 12 cycles after its sectors are due,
-  and the buffer reads of a sector start only after its release, which
-  with reads that lose their sub-banks to fills exceeds the test's
-  allowance of 16 cycles. Reading sectors ahead of their release removed
-  the loss at four ports, but that change makes the last W beat of a burst
-  wait for a separate release read and was not run at full size, so it
+  ports: 6.0% against 12.5% (`target_host_share` seed 1). Host traffic
+  aimed at two ports gets 24.5% with 64-B and 33.1% with 256-B accesses
+  (`target_host_share_ports`), so the vault port keeps the host's share,
+  and the spread case is probably limited by the 32 host return slots of
+  256 B, of which a 64-B read takes a whole one. A return buffer allocated
+  in 64-B granules with host R interleaved across IDs was built and passes
+  the four-port tests, but it was not run at full size or synthesized and
   has not landed.
+- The W-gap test fails at full size (`wgap`) with two lost W beat slots,
+  one each on two ports. Buffer reads now run ahead of the release and
+  only the AW waits for it, which brought the loss from 45 slots to 2, and
+  to none at four ports. The cause of the last two was not found.
+- The slot flush of a stopped command now waits until none of its
+  writeback reads waits for a grant. A waiting read is granted within a
+  round of the bank's writeback arbiter, so the flush is delayed, not
+  blocked, but this is argued and not proved: the sequencer's formal
+  harness ties the writeback's busy mask to zero.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, cannot be reached at the default sizes: a port holds at
   most 30 engine reads and host reads hold at most 32 return slots over
@@ -247,34 +262,38 @@ listed in `dv/tests/known_issues.txt`.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- `mpim_lanes` has no timing figure since the fix of its operand path
-  (-4.3 ps before), because its timing run needs about 8 GB and did not
-  finish on the shared machine. The units `mpim_writeback`, `mpim_regs`
-  and `mpim_lanes_fma` are unchanged, and their rows come from runs of the
-  same RTL.
+- Units whose synthesis row predates a change of this work say so in
+  the synthesis table: `mpim_fetch` and `mpim_fetch_walker` (one field of
+  the link request), `mpim_lanes` (the read slot of a linked source A) and
+  the sequencer (the writeback busy mask of the flush).
 - `mpim_host_write.sv` (609 lines) is slightly past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
   fetch-level property that every engine tag's beats reach their slot
   exactly once is checked by simulation assertions only. The link rules
   are checked by simulation assertions, the buffer testbench and the
   pipeline model only.
-- CI exceeds its ten-minute aim: 1,586 s on eight cores shared with other
-  jobs. The mutant step sets the length, because each of the 19 top-level
-  rows builds its own four-port testbench (about a minute each with the
-  compiler cache) after a cold baseline build, and Verilator lint and the
-  Yosys elaboration at full size take 10 to 17 minutes each under that
-  load. A run pinned to two cores of the shared machine had not finished
-  its lint step after 31 minutes, with the tests and mutants running
-  beside it, so the two-core total is not known and may approach the
-  two-hour limit.
+- CI exceeds its ten-minute aim (time in the results table). The mutant
+  step sets the length, because each of the top-level rows builds its own
+  four-port testbench after a cold baseline build, and Verilator lint and
+  the Yosys elaboration at full size take 10 to 20 minutes each on a
+  loaded machine. The two-core total has not been measured and may
+  approach the two-hour limit.
 - CI leaves the full-size simulations, the target measurements among
   them, to `make test-full`, and checks the shipped sizes by lint and elab
   only.
 - `forward_hold` places its producers' sources at random, so their results
   rarely lie in the reader's bank and the test sees few links. Links are
-  shown by `forward_link`, `link_held_producer` and the buffer testbench.
-  `forward_link` expects exact vault read counts, so a legitimate link
-  refusal would fail it.
+  shown by `forward_link`, `lane_link`, `link_held_producer` and the
+  buffer testbench. These expect exact vault read counts, so a legitimate
+  link refusal would fail them. The link tests never give a slot more than
+  four links, so the refusal at seven uses is reached only in the buffer
+  testbench, and `link_stale_producer` cannot see at the ports whether the
+  older writer's slot was still held when the reader arrived.
+- The pipeline model now carries links of lane sources A and B with fresh
+  result slots. Its default run found no error in 4,454,999 states, in
+  510 s with four threads on a loaded machine, which is over the five
+  minutes that `make model` allows, so `make model` failed its time limit
+  there; its time on an idle machine has not been measured.
 - The `intmove` full-size lines (`make test-full`) were not rerun on the
   landed RTL.
 - Mutant M21 (host-share phase wrap one step later) survives, because the
