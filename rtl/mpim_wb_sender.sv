@@ -38,9 +38,7 @@ module mpim_wb_sender
   output slot_lookup_t     wb_opbuf_lookup_o,
   input  logic             opbuf_wb_lookup_ready_i,
   input  logic             opbuf_wb_lookup_rsp_valid_i,
-  /* verilator lint_off UNUSEDSIGNAL */  // the read slot and its readiness serve the lanes
   input  slot_lookup_rsp_t opbuf_wb_lookup_rsp_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic             wb_opbuf_rd_valid_o,
   output buf_rreq_t        wb_opbuf_rd_o,
   input  logic             opbuf_wb_rd_ready_i,

@@ -24,7 +24,9 @@ module mpim_wb_window
   output slot_lookup_t     wb_opbuf_lookup_o,
   input  logic             opbuf_wb_lookup_ready_i,
   input  logic             opbuf_wb_lookup_rsp_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */  // the read slot and its readiness serve the lanes
   input  slot_lookup_rsp_t opbuf_wb_lookup_rsp_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // oldest item, its slot once result-ready, and whether a lookup of it is in flight
   output logic                 head_valid_o,

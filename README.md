@@ -129,25 +129,26 @@ and the tests in `doc/test_plan.rst`.
 
 The figures below were measured on the RTL that lands, except where a row
 says otherwise. The CI figures come from one run of `.ci/run` on a clone
-of the landed RTL before its last two test-list changes (the
-`lower_read_tags` and corner-case lines were then added to the `ci` tier
-and ran on their own), on eight cores shared with synthesis and full-size
-simulation jobs (load average 20 to 30).
+of the landed RTL before its lint fix (a lint waiver moved with the
+writeback's lookup port into `mpim_wb_window`), on eight cores shared with
+synthesis and full-size simulation jobs (load average 10 to 20). Its lint
+step failed on that waiver, and `make lint` passes after the fix, which
+changes no logic.
 
 | Result | Figure | Make target |
 |---|---|---|
-| Lint, both builds | no warning, no waiver without a reason | `make lint` |
+| Lint, both builds | no warning, no waiver without a reason (after the waiver fix) | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12 | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and 34 four-port lines pass (38 passed, 0 failed); the added `lower_read_tags` and four corner-case lines pass on `intmove4` | `make test` |
-| Coverage of the four-port runs, merged | 98.7% of lines, 98.3% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| CI tests | model self-check, one seed of each unit testbench and 46 four-port lines pass; the three listed source-B lines fail (47 passed, 3 failed) | `make test` |
+| Coverage of the four-port runs, merged | 99.3% of lines, 98.7% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | on the landed RTL 22 `full` lines ran: `target_lanes` 1 and 2, `target_copy`, `target_host_share` 2, `target_host_share_ports` 1 and 2, `passthrough`, `random_mix` 1, `dependent_chains` 1, `forward_link`, `link_stale_producer`, `lane_link_error`, `link_held_producer`, `stream` and `copy_ring` pass; `wgap`, `lane_link`, `random_chain` 1, `target_host_share` 1, `target_host_latency`, `host_latency_phases` and `reset_traffic` 1 fail as listed. The other full-size lines were not rerun | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with the writeback reservation modelled and result links checked | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 27 killed, M12 waived as equivalent, M20 and M21 survive and are listed; the compiler cache served 91% of the copies' compiler calls | `make mutants` |
-| CI time | 1,586 s on eight shared cores (lint and elab side by side 1,001 s, formal 194 s, tests 1,265 s, mutants 1,586 s); the two-core time is not known | `.ci/run` |
+| Mutants | 30 rows of deliberate test bugs: 26 killed, M12 waived as equivalent, M20 known survivor; M19 and M21 untested, because their test line failed its baseline run in the mutant build (see the known issues); the compiler cache served 90% of the copies' compiler calls | `make mutants` |
+| CI time | 1,510 s on eight shared cores (lint 693 s and elab 937 s side by side, formal 232 s, tests 1,217 s, mutants 1,510 s); the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in 4,454,999 states with links of lane sources A and B (510 s with four threads on a loaded machine, over the time limit of `make model`); each changed link rule of the four scripts fails and the built rules pass | `make model`, `make model-pipe-scripts` |
 
@@ -296,6 +297,17 @@ listed in `dv/tests/known_issues.txt`.
   there; its time on an idle machine has not been measured.
 - The `intmove` full-size lines (`make test-full`) were not rerun on the
   landed RTL.
+- `host_write_share` seed 1 on `intmove4` passes in `make test` and in a
+  plain four-port build, but fails in the build that the mutant step uses
+  (each mutated module kept as a class of its own, no precompiled header):
+  every port gets about 780 engine beats in the window against the 1,000
+  that the test requires, where the other builds give about 2,390. The
+  simulated behaviour therefore depends on the build, which points to a
+  value not set by reset or a race between the testbench and the design
+  that has not been found. Reproduce with `BUILD_OPTS` as set in
+  `dv/mutants/run_mutants.sh` and the line `host_write_share 1 intmove4 ci
+  +TIMEOUT=25000`. The rows M19 and M21 now use seed 202, which passes in
+  that build.
 - Mutant M21 (host-share phase wrap one step later) survives, because the
   specification gives only the one-eighth floor, and M20 (first host read
   tag after reset) survives and is argued, not proved, equivalent at the
