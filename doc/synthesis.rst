@@ -71,28 +71,30 @@ Unit                    Cells     Slack    Worst path
 (one of 32)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
-``mpim_lanes``          2,007,075 +147.6   a slice's opcode into the ALU sum,
-                                           before the lane-link change
-``mpim_opbuf``          2,446,696 -350.1   a lane result-write request through a
+``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum
+``mpim_opbuf``          2,726,348 -430.2   a lane result-write request through a
                                            bank to a lane read ready (input to
-                                           output), before the lane-link change
+                                           output)
 ======================= ========= ======== ========================================
 
 Rows marked "before" were run on the RTL before the named change of the
 last round of work and have not been rerun on the landed RTL. The
 integer-and-move units, run with ``FpEnable = 0``, give ``mpim_regs``
-38,603 cells at +548.8 ps and ``mpim_sequencer`` 158,826 cells at +85.2 ps
-(before the writeback busy mask).
+38,603 cells at +548.8 ps, ``mpim_lanes`` 568,534 cells at +115.3 ps and
+``mpim_sequencer`` 158,826 cells at +85.2 ps (before the writeback busy
+mask).
 
 The lanes' done pointer took the sequencer's head in the cycle it moved
 (-66.8 ps into the done pointer), and the head is now taken one cycle
 late. In the whole buffer the writeback read ready no longer waits for the
-lane requests (-491.4 ps before). The lane readies still fail. Of the
--350.1 ps path, about 450 ps is the lane request field driving the 32 banks
-unbuffered, 324 ps the bank and 273 ps the OR of the 32 bank grants, and
-the same input reaches the bank pins with no logic at -64.5 ps. A
-placed design would buffer the fanout, which leaves the path near zero
-slack. The register-to-register paths of the buffer have +958.1 ps.
+lane requests (-491.4 ps before). The lane readies still fail. On the
+RTL before the lane-link change the worst path was -350.1 ps, of which
+about 450 ps was the lane request field driving the 32 banks unbuffered,
+324 ps the bank and 273 ps the OR of the 32 bank grants. On the landed RTL
+the same input reaches the bank pins with no logic at -280.5 ps, so most
+of the -430.2 ps is unbuffered fanout that a placed design would buffer,
+but the path would still fail without a register stage. The
+register-to-register paths of the buffer have +551.7 ps.
 
 The block runs of both builds have not been completed. The whole-buffer
 run reads 2.4 million cells and takes about 50 minutes of synthesis, and

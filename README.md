@@ -184,9 +184,9 @@ netlists and timing models.
 | `mpim_fetch_walker` (one of 32) | 24,715 | +208.9 | entry run flag to the tag claim, before the lane-link change | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change | `make synth-mpim_fetch` |
 | `mpim_opbuf_bank` (one of 32) | 63,504 | +34.9 | link request into the free count | `make synth-mpim_opbuf_bank` |
-| `mpim_opbuf` | 2,446,696 | -350.1 | lane result-write request through a bank to a lane read ready, before the lane-link change | `make synth-mpim_opbuf` |
+| `mpim_opbuf` | 2,726,348 | -430.2 | lane result-write request through a bank to a lane read ready (input to output) | `make synth-mpim_opbuf` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | operand B into the first stage of the low-half datapath | `make synth-mpim_lanes_fma` |
-| `mpim_lanes` | 2,007,075 | +147.6 | a slice's opcode into the ALU sum, before the lane-link change | `make synth-mpim_lanes` |
+| `mpim_lanes` | 2,008,539 | +104.6 | a slice's opcode into the ALU sum | `make synth-mpim_lanes` |
 | `mpim_writeback` | 1,129,987 | +153.5 | command table into a walker's open-write count, before the reads ahead of the release | `make synth-mpim_writeback` |
 
 Rows marked "before" were run on the RTL before the named change and
@@ -215,8 +215,10 @@ listed in `dv/tests/known_issues.txt`.
   larger sizes are not model-checked.
 - The whole operand buffer misses timing (`make synth-mpim_opbuf`, figure
   in the synthesis table) on the paths from a lane request through the
-  target bank to a lane ready. Each lane request is decoded in all 32
-  banks and its ready is collected from all of them. The writeback read
+  target bank to a lane ready (-430.2 ps). Each lane request is decoded
+  in all 32 banks and its ready is collected from all of them, and the
+  request fields reach the 32 banks unbuffered in the netlist (-280.5 ps
+  into the bank pins with no logic). The writeback read
   ready no longer waits for lane requests. Registered lane readies behind
   a two-entry request skid per lane reader and writer were tried
   (-185.9 ps left, on the writeback read ready), but they lengthen the lane
@@ -265,8 +267,9 @@ listed in `dv/tests/known_issues.txt`.
   port's acceptance.
 - Units whose synthesis row predates a change of this work say so in
   the synthesis table: `mpim_fetch` and `mpim_fetch_walker` (one field of
-  the link request), `mpim_lanes` (the read slot of a linked source A) and
-  the sequencer (the writeback busy mask of the flush).
+  the link request), `mpim_host_port` (the W streamer's single beat
+  select), `mpim_writeback` (the reads ahead of the release) and the
+  sequencer (the writeback busy mask of the flush).
 - `mpim_host_write.sv` (609 lines) is slightly past the 600-line guide.
 - Proofs are bounded (depth 18, 32 and 12); `abc pdr` did not converge. The
   fetch-level property that every engine tag's beats reach their slot
