@@ -147,7 +147,7 @@ changes no logic.
 | Operand buffer testbench | two configurations, three seeds each, with the writeback reservation modelled and result links checked | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 26 killed, M12 waived as equivalent, M20 known survivor; M19 and M21 untested, because their test line failed its baseline run in the mutant build (see the known issues); the compiler cache served 90% of the copies' compiler calls | `make mutants` |
+| Mutants | 30 rows of deliberate test bugs: in the CI run 26 killed, M12 waived as equivalent, M20 a known survivor, and M19 and M21 untested because their test line failed its baseline in the mutant build (see the known issues); with the rows moved to seed 202 a separate run killed M19 and M21 survives as before (listed); the compiler cache served 90% of the copies' compiler calls | `make mutants` |
 | CI time | 1,510 s on eight shared cores (lint 693 s and elab 937 s side by side, formal 232 s, tests 1,217 s, mutants 1,510 s); the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states | `make model` |
 | Pipeline model | no error in 4,454,999 states with links of lane sources A and B (510 s with four threads on a loaded machine, over the time limit of `make model`); each changed link rule of the four scripts fails and the built rules pass | `make model`, `make model-pipe-scripts` |
