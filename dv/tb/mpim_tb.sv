@@ -144,9 +144,10 @@ module mpim_tb;
   end
 
   // cycle count, ring acknowledgements, arrival order
+  // the count is a nonblocking update, so that every monitor of one edge reads the same value
   always @(posedge clk_i) begin
-    cycle++;
-    records_acknowledged_history[cycle%RefusalSlack] = records_acknowledged;
+    cycle <= cycle + 1;
+    records_acknowledged_history[(cycle+1)%RefusalSlack] = records_acknowledged;
   end
 
   always @(negedge clk_i) begin

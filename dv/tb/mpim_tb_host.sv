@@ -47,6 +47,9 @@ module mpim_tb_host
   bit write_aw_done;
   int unsigned write_gap;
   int unsigned read_gap;
+  tb_random write_random = stream_random(StreamHostWrite);
+  tb_random read_random = stream_random(StreamHostRead);
+  tb_random response_random = stream_random(StreamHostResponse);
 
   host_txn writes_by_id[int unsigned][$];
   host_txn reads_by_id[int unsigned][$];
@@ -137,8 +140,8 @@ module mpim_tb_host
     first_accept_seen = 1'b0;
   endfunction
 
-  function automatic int unsigned gap();
-    return gap_max == 0 ? 0 : $urandom % (gap_max + 1);
+  function automatic int unsigned gap(tb_random random);
+    return gap_max == 0 ? 0 : random.next() % (gap_max + 1);
   endfunction
 
   // aw with w
@@ -172,7 +175,7 @@ module mpim_tb_host
         s_axi_wdata <= write_current.wdata[0];
         s_axi_wstrb <= write_current.wstrb[0];
         s_axi_wlast <= write_current.len == 0;
-        write_gap = gap();
+        write_gap = gap(write_random);
       end else begin
         if (!aw_held) s_axi_awvalid <= 1'b0;
         if (!w_held) begin
@@ -182,7 +185,7 @@ module mpim_tb_host
             s_axi_wdata  <= write_current.wdata[write_beat];
             s_axi_wstrb  <= write_current.wstrb[write_beat];
             s_axi_wlast  <= write_beat == write_current.len;
-            write_gap = gap();
+            write_gap = gap(write_random);
           end else begin
             s_axi_wvalid <= 1'b0;
           end
@@ -210,7 +213,7 @@ module mpim_tb_host
         s_axi_arlen <= read_current.len;
         s_axi_arsize <= read_current.size;
         s_axi_arburst <= read_current.burst;
-        read_gap = gap();
+        read_gap = gap(read_random);
       end else begin
         s_axi_arvalid <= 1'b0;
       end
@@ -223,8 +226,8 @@ module mpim_tb_host
       s_axi_bready <= 1'b0;
       s_axi_rready <= 1'b0;
     end else begin
-      s_axi_bready <= ($urandom % 100) >= stall_pct;
-      s_axi_rready <= ($urandom % 100) >= stall_pct;
+      s_axi_bready <= (response_random.next() % 100) >= stall_pct;
+      s_axi_rready <= (response_random.next() % 100) >= stall_pct;
     end
   end
 

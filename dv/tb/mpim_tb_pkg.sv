@@ -74,6 +74,41 @@ package mpim_tb_pkg;
 
   `include "mpim_model_dpi.svh"
 
+  // every process that draws at a clock edge owns a generator, because a shared $urandom state
+  // follows the order in which the simulator runs the processes of one edge, which changes with
+  // the build
+  class tb_random;
+    local longint unsigned state;
+
+    function new(int unsigned seed, int unsigned stream);
+      state = {32'(stream), 32'(seed)};
+    endfunction
+
+    // splitmix64
+    function int unsigned next();
+      longint unsigned mixed;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      mixed = (state ^ (state >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
+      mixed ^= mixed >> 31;
+      return mixed[63:32];
+    endfunction
+  endclass
+
+  // streams of the host and vault models
+  localparam int unsigned StreamHostWrite = 1;
+  localparam int unsigned StreamHostRead = 2;
+  localparam int unsigned StreamHostResponse = 3;
+  localparam int unsigned StreamVault = 64;
+
+  function automatic tb_random stream_random(int unsigned stream);
+    int unsigned seed = 1;
+    tb_random random;
+    void'($value$plusargs("SEED=%d", seed));
+    random = new(seed, stream);
+    return random;
+  endfunction
+
   // test state
   int unsigned errors;
   int unsigned error_print_limit = 30;

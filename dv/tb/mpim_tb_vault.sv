@@ -47,6 +47,7 @@ module mpim_tb_vault
   request_t reads[$];
   request_t writes[$];
   request_t responses[$];
+  tb_random random;
   int read_selected;
   int response_selected;
   longint unsigned now;
@@ -56,15 +57,15 @@ module mpim_tb_vault
   localparam int unsigned ReadHoldLimit = 16;
 
   function automatic int unsigned latency();
-    return vault_latency_min + $urandom % (vault_latency_max - vault_latency_min + 1);
+    return vault_latency_min + random.next() % (vault_latency_max - vault_latency_min + 1);
   endfunction
 
   function automatic bit stall();
-    return ($urandom % 100) < vault_stall_pct;
+    return (random.next() % 100) < vault_stall_pct;
   endfunction
 
   function automatic logic [1:0] error_resp();
-    return ($urandom % 2) ? RespSlverr : RespDecerr;
+    return (random.next() % 2) ? RespSlverr : RespDecerr;
   endfunction
 
   function automatic string name();
@@ -162,11 +163,12 @@ module mpim_tb_vault
       busy_ids[queue[i].id] = 1'b1;
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom%candidates.size()];
+    return candidates[random.next()%candidates.size()];
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      if (random == null) random = stream_random(StreamVault + port_index_i);
       reads.delete();
       writes.delete();
       responses.delete();
@@ -277,7 +279,7 @@ module mpim_tb_vault
         automatic int selected = vault_hold_reads || stall() ? -1 : pick(reads);
         automatic bit write_wanted = writes.size() > 0 && !stall() &&
             !mpim_tb.vault_hold_wready[port_index_i];
-        if (selected >= 0 && write_wanted && $urandom % 2 == 0) selected = -1;
+        if (selected >= 0 && write_wanted && random.next() % 2 == 0) selected = -1;
         read_selected = selected;
         if (selected >= 0) begin
           automatic request_t request = reads[selected];
