@@ -685,13 +685,32 @@ Vault data-beat slots carrying data     >= 85%    R and W data beats over all po
                                                   to the last beat of a sector write, on a
                                                   stream of 16 KiB copies with the ring on a
                                                   data port
-Added latency of a host read            <= 4      host AR accept to first R beat, minus the
-with no hazard                          cycles    vault port's AR accept to first R beat,
-                                                  idle and under full engine load
+Added latency of a host read            <= 4      the cycles that the block adds before the
+with no hazard                          cycles    first R beat, defined below, idle and
+                                                  under full engine load
 Host share of a vault port              >= 1/8    host data beats over all data beats on a
                                                   port, under full engine load, with host
                                                   reads and writes of 64 B and of 256 B
 ======================================= ========= =========================================
+
+The added latency of a host read is the sum of three terms, taken on the
+vault port of the sector piece that carries the read's first beat. The
+first 512-bit beat needs beats 0 and 1 of that piece, so beat 1 is the last
+needed beat.
+
+* Request: the cycles from the host AR handshake to the first cycle of
+  ARVALID for the piece.
+* Back-pressure: every cycle in which the port holds RREADY low while the
+  vault presents RVALID, after the piece's AR handshake and before the vault
+  first presents the last needed beat. The beat that waits can belong to any
+  transaction, engine reads included.
+* Response: the cycles from the first cycle in which the vault presents the
+  last needed beat to the first cycle of host RVALID for the read.
+
+Cycles in which RREADY is low on the last needed beat itself fall in the
+response term only, so no cycle is counted twice. Cycles in which the vault
+returns other beats between beats 0 and 1 with RREADY high are the vault's
+own latency and are not counted.
 
 The lane window is bounded at the ports by the first R beat of the first
 command's later operand sector and the last W beat of an engine sector

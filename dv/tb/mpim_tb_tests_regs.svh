@@ -179,6 +179,7 @@ endtask
 // added latency of a host read accepted in the first cycle after reset
 task automatic test_first_read_latency();
   int added[2];
+  int terms[3];
   vault_latency_min = 40;
   vault_latency_max = 40;
   vault_stall_pct = 0;
@@ -205,19 +206,14 @@ task automatic test_first_read_latency();
     end
     wait_host_idle();
     consumer_enable = 1'b1;
-    if (!host_first_beat.exists(addr) || !piece_first_beat.exists(addr) ||
-        !piece_ar_cycle.exists(addr) || !host_ar_cycle.exists(addr)) begin
-      tb_error($sformatf("host read %h not measured", addr));
-      return;
-    end
-    added[round] = int'(host_first_beat[addr] - host_ar_cycle[addr]) -
-        int'(piece_first_beat[addr] - piece_ar_cycle[addr]);
-    $display("host read %s: accepted at %0d, vault ar %0d, added %0d cycles",
+    if (!read_latency(addr, terms)) return;
+    added[round] = terms[0] + terms[1] + terms[2];
+    $display("host read %s: accepted at %0d, vault ar %0d, ar_to_arvalid %0d rready_low %0d r_to_host %0d added %0d",
              round == 0 ? "after reset" : "idle", host_ar_cycle[addr], piece_ar_cycle[addr],
-             added[round]);
+             terms[0], terms[1], terms[2], added[round]);
   end
-  report_target("first_read_added_cycles", real'(added[0]), 4.0, 1'b0);
-  report_target("idle_read_added_cycles", real'(added[1]), 4.0, 1'b0);
+  report_target("first_read_added_cycles", real'(added[0]), real'(HostAddedLimit), 1'b0);
+  report_target("idle_read_added_cycles", real'(added[1]), real'(HostAddedLimit), 1'b0);
 endtask
 
 // host reads of every ring slot while records are written to it

@@ -16,59 +16,82 @@ bit watch_sector[logic [31:0]];
 longint unsigned sector_first_beat[logic [31:0]];
 logic [31:0] engine_read_sector[NumPorts][32];
 
-// host read latency, for watched addresses only
+// host read latency, for watched reads of one sector piece only. The first host beat of such a
+// read needs beats 0 and 1 of its piece.
 bit watch_host_read[logic [39:0]];
 logic [39:0] host_read_order[int unsigned][$];
 longint unsigned host_ar_cycle[logic [39:0]];
-longint unsigned host_first_beat[logic [39:0]];
+longint unsigned host_valid_cycle[logic [39:0]];
+longint unsigned piece_arvalid_cycle[logic [39:0]];
 longint unsigned piece_ar_cycle[logic [39:0]];
-longint unsigned piece_first_beat[logic [39:0]];
-longint unsigned host_beats_at_piece[logic [39:0]];
+longint unsigned piece_stalls_at_ar[logic [39:0]];
+longint unsigned needed_valid_cycle[logic [39:0]];
+longint unsigned needed_stalls[logic [39:0]];
 logic [39:0] piece_order[NumPorts][64][$];
-longint unsigned host_r_beats;
-longint unsigned host_beats_seen_at_first[logic [39:0]];
+int unsigned piece_beats[NumPorts][64];
+longint unsigned port_stall_cycles[NumPorts];
 logic [511:0] pending_copies[$];
 
-always @(posedge clk_i) begin
-  if (rst_ni) begin
+always @(posedge clk_i or negedge rst_ni) begin
+  if (!rst_ni) begin
+    host_read_order.delete();
+    foreach (port_write_ids[port]) port_write_ids[port].delete();
+    foreach (piece_order[port, id]) begin
+      piece_order[port][id].delete();
+      piece_beats[port][id] = 0;
+    end
+  end else begin
     if (s_axi_arvalid && s_axi_arready) begin
       host_read_order[s_axi_arid].push_back(s_axi_araddr);
       if (watch_host_read.exists(s_axi_araddr)) host_ar_cycle[s_axi_araddr] = cycle;
     end
-    if (s_axi_rvalid && s_axi_rready) begin
-      automatic logic [39:0] head = host_read_order.exists(s_axi_rid) &&
-          host_read_order[s_axi_rid].size() > 0 ? host_read_order[s_axi_rid][0] : '1;
-      if (watch_host_read.exists(head) && !host_first_beat.exists(head))
-        host_first_beat[head] = cycle;
-      if (s_axi_rlast && host_read_order.exists(s_axi_rid) && host_read_order[s_axi_rid].size() > 0)
-        void'(host_read_order[s_axi_rid].pop_front());
-      host_r_beats++;
+    if (s_axi_rvalid && host_read_order.exists(s_axi_rid) && host_read_order[s_axi_rid].size() > 0)
+    begin
+      automatic logic [39:0] head = host_read_order[s_axi_rid][0];
+      if (watch_host_read.exists(head) && !host_valid_cycle.exists(head))
+        host_valid_cycle[head] = cycle;
+      if (s_axi_rready && s_axi_rlast) void'(host_read_order[s_axi_rid].pop_front());
     end
 
     for (int port = 0; port < NumPorts; port++) begin
+      automatic bit stalled = m_axi_rvalid[port] && !m_axi_rready[port];
+      automatic logic [5:0] rid = m_axi_rid[port];
       if (m_axi_arvalid[port] && m_axi_arready[port]) begin
+        automatic logic [39:0] addr = m_axi_araddr[port];
         if (m_axi_arid[port] < 6'h20) begin
-          engine_read_sector[port][m_axi_arid[port]] = m_axi_araddr[port][39:8];
+          engine_read_sector[port][m_axi_arid[port]] = addr[39:8];
         end else begin
-          piece_order[port][m_axi_arid[port]].push_back(m_axi_araddr[port]);
-          if (watch_host_read.exists(m_axi_araddr[port]))
-            piece_ar_cycle[m_axi_araddr[port]] = cycle;
-        end
-      end
-      if (m_axi_rvalid[port] && m_axi_rready[port]) begin
-        if (m_axi_rid[port] < 6'h20) begin
-          automatic logic [31:0] sector = engine_read_sector[port][m_axi_rid[port][4:0]];
-          if (watch_sector.exists(sector) && !sector_first_beat.exists(sector))
-            sector_first_beat[sector] = cycle;
-        end else if (piece_order[port][m_axi_rid[port]].size() > 0) begin
-          automatic logic [39:0] piece = piece_order[port][m_axi_rid[port]][0];
-          if (watch_host_read.exists(piece) && !piece_first_beat.exists(piece)) begin
-            piece_first_beat[piece] = cycle;
-            host_beats_at_piece[piece] = host_r_beats;
+          piece_order[port][m_axi_arid[port]].push_back(addr);
+          if (watch_host_read.exists(addr)) begin
+            piece_ar_cycle[addr] = cycle;
+            piece_stalls_at_ar[addr] = port_stall_cycles[port] + longint'(stalled);
           end
-          if (m_axi_rlast[port]) void'(piece_order[port][m_axi_rid[port]].pop_front());
         end
       end
+      if (m_axi_rvalid[port] && rid < 6'h20) begin
+        automatic logic [31:0] sector = engine_read_sector[port][rid[4:0]];
+        if (m_axi_rready[port] && watch_sector.exists(sector) && !sector_first_beat.exists(sector))
+          sector_first_beat[sector] = cycle;
+      end else if (m_axi_rvalid[port] && piece_order[port][rid].size() > 0) begin
+        automatic logic [39:0] piece = piece_order[port][rid][0];
+        if (watch_host_read.exists(piece) && piece_beats[port][rid] == 1 &&
+            !needed_valid_cycle.exists(piece)) begin
+          needed_valid_cycle[piece] = cycle;
+          needed_stalls[piece] = port_stall_cycles[port];
+        end
+        if (m_axi_rready[port]) begin
+          piece_beats[port][rid]++;
+          if (m_axi_rlast[port]) begin
+            piece_beats[port][rid] = 0;
+            void'(piece_order[port][rid].pop_front());
+          end
+        end
+      end
+      port_stall_cycles[port] += longint'(stalled);
+      if (m_axi_arvalid[port] && m_axi_arid[port] >= 6'h20 &&
+          watch_host_read.exists(m_axi_araddr[port]) &&
+          !piece_arvalid_cycle.exists(m_axi_araddr[port]))
+        piece_arvalid_cycle[m_axi_araddr[port]] = cycle;
       if (m_axi_awvalid[port] && m_axi_awready[port])
         port_write_ids[port].push_back(m_axi_awid[port]);
     end
@@ -206,43 +229,101 @@ task automatic test_target_copy();
 endtask
 
 // added latency of host reads with no hazard
+localparam int HostAddedLimit = 4;
 logic [39:0] measured_reads[$];
 logic [39:0] next_measured = HostBase + 40'h20_0000;
+logic [7:0] next_measured_id = 8'h80;
 
-function automatic void measured_read(int unsigned bytes, logic [7:0] id);
+// every measured read has an id of its own, so that it never waits behind an earlier read of its id
+function automatic void measured_read(int unsigned bytes);
   logic [39:0] addr = next_measured;
   next_measured += 40'd256;
   watch_host_read[addr] = 1'b1;
   measured_reads.push_back(addr);
-  void'(host.read(addr, bytes / 64, id));
+  void'(host.read(addr, bytes / 64, next_measured_id));
+  next_measured_id = next_measured_id == 8'hFF ? 8'h80 : next_measured_id + 1;
+endfunction
+
+// host AR to vault ARVALID, RREADY-low cycles before the needed beat, needed beat to host RVALID
+function automatic bit read_latency(logic [39:0] addr, output int terms[3]);
+  if (!host_ar_cycle.exists(addr) || !piece_arvalid_cycle.exists(addr) ||
+      !piece_ar_cycle.exists(addr) || !needed_valid_cycle.exists(addr) ||
+      !host_valid_cycle.exists(addr)) begin
+    tb_error($sformatf("host read %h not measured", addr));
+    return 1'b0;
+  end
+  terms[0] = int'(piece_arvalid_cycle[addr] - host_ar_cycle[addr]);
+  terms[1] = int'(needed_stalls[addr] - piece_stalls_at_ar[addr]);
+  terms[2] = int'(host_valid_cycle[addr] - needed_valid_cycle[addr]);
+  return 1'b1;
+endfunction
+
+function automatic void report_latency_phase(string phase, int unsigned first, ref int most);
+  int unsigned count = 0;
+  int unsigned over = 0;
+  longint sums[4];
+  int worst[4];
+  foreach (sums[k]) begin
+    sums[k]  = 0;
+    worst[k] = -1000;
+  end
+  for (int i = first; i < measured_reads.size(); i++) begin
+    logic [39:0] addr = measured_reads[i];
+    int terms[3];
+    int parts[4];
+    if (!read_latency(addr, terms)) continue;
+    parts = '{terms[0], terms[1], terms[2], terms[0] + terms[1] + terms[2]};
+    $display("host read %h %s: ar_to_arvalid %0d rready_low %0d r_to_host %0d added %0d", addr,
+             phase, parts[0], parts[1], parts[2], parts[3]);
+    foreach (parts[k]) begin
+      sums[k] += longint'(parts[k]);
+      if (parts[k] > worst[k]) worst[k] = parts[k];
+    end
+    if (parts[3] > HostAddedLimit) over++;
+    count++;
+  end
+  if (count == 0) begin
+    tb_error($sformatf("no host read measured in phase %s", phase));
+    return;
+  end
+  $display("MEASURE host_latency_%s ar_to_arvalid %0.2f/%0d rready_low %0.2f/%0d r_to_host %0.2f/%0d added %0.2f/%0d (mean/worst of %0d reads, %0d above %0d)",
+           phase, real'(sums[0]) / count, worst[0], real'(sums[1]) / count, worst[1],
+           real'(sums[2]) / count, worst[2], real'(sums[3]) / count, worst[3], count, over,
+           HostAddedLimit);
+  if (worst[3] > most) most = worst[3];
 endfunction
 
 task automatic test_target_host_latency();
   int most = -1000;
-  int unsigned phase_most[4];
+  int unsigned first;
   host.stall_pct = 0;
   setup();
   preload_random(HostBase + 40'h20_0000, 256 * 2048);
   wait_host_idle();
 
   // idle
+  first = measured_reads.size();
   for (int i = 0; i < 32; i++) begin
-    measured_read(i % 2 ? 256 : 64, 8'(i % 4));
+    measured_read(i % 2 ? 256 : 64);
     repeat (300) @(posedge clk_i);
   end
   wait_host_idle();
+  report_latency_phase("idle", first, most);
 
   // under a full engine load
+  first = measured_reads.size();
   fork
     repeat (24) operation(OpAdd, TypeI32, 16384);
     for (int i = 0; i < 64; i++) begin
       repeat (40 + $urandom % 40) @(posedge clk_i);
-      measured_read(i % 2 ? 256 : 64, 8'(4 + i % 4));
+      measured_read(i % 2 ? 256 : 64);
     end
   join
   wait_idle();
+  report_latency_phase("loaded", first, most);
 
   // behind a held access, and behind reads of other ids
+  first = measured_reads.size();
   for (int i = 0; i < 8; i++) begin
     logic [39:0] d = alloc(16384);
     operation(OpCopy, TypeU32, 16384);
@@ -251,42 +332,13 @@ task automatic test_target_host_latency();
     void'(host.read(d, 4, 8'h21));
     repeat (20) @(posedge clk_i);
     for (int id = 0; id < 8; id++) void'(host.read(HostBase + 40'(64 * ($urandom % 256)), 1, 8'(id)));
-    measured_read(i % 2 ? 256 : 64, 8'h30);
-    measured_read(64, 8'h31);
+    measured_read(i % 2 ? 256 : 64);
+    measured_read(64);
     wait_idle();
   end
-
-  foreach (measured_reads[i]) begin
-    logic [39:0] addr = measured_reads[i];
-    int added;
-    if (!host_first_beat.exists(addr) || !piece_first_beat.exists(addr) ||
-        !piece_ar_cycle.exists(addr) || !host_ar_cycle.exists(addr)) begin
-      tb_error($sformatf("host read %h not measured", addr));
-      continue;
-    end
-    added = int'(host_first_beat[addr] - host_ar_cycle[addr]) -
-        int'(piece_first_beat[addr] - piece_ar_cycle[addr]) -
-        int'(host_r_beats_between(addr));
-    if (added > most) most = added;
-    if (verbose) $display("host read %h added %0d", addr, added);
-  end
-  report_target("host_read_added_cycles", real'(most), 4.0, 1'b0);
+  report_latency_phase("behind_held_and_other_ids", first, most);
+  report_target("host_read_added_cycles", real'(most), real'(HostAddedLimit), 1'b0);
 endtask
-
-// host beats of other bursts sent between this read's first vault beat and its own first beat
-function automatic longint unsigned host_r_beats_between(logic [39:0] addr);
-  if (!host_beats_at_piece.exists(addr) || !host_beats_seen_at_first.exists(addr)) return 0;
-  return host_beats_seen_at_first[addr] - host_beats_at_piece[addr];
-endfunction
-
-always @(posedge clk_i) begin
-  if (rst_ni && s_axi_rvalid && s_axi_rready && host_read_order.exists(s_axi_rid) &&
-      host_read_order[s_axi_rid].size() > 0) begin
-    automatic logic [39:0] head = host_read_order[s_axi_rid][0];
-    if (watch_host_read.exists(head) && !host_beats_seen_at_first.exists(head))
-      host_beats_seen_at_first[head] = host_r_beats;
-  end
-end
 
 // host share of each target port under a full engine load
 task automatic test_target_host_share();
@@ -448,56 +500,7 @@ task automatic test_wgap();
   $display("MEASURE wgap_cycles %0d", total);
 endtask
 
-// phases of the added latency of 64-B host reads: host ar to vault arvalid, vault arvalid to
-// arready, and first vault r beat to first host r beat
-longint unsigned piece_arvalid_cycle[logic [39:0]];
-
-always @(posedge clk_i) begin
-  if (rst_ni) begin
-    for (int port = 0; port < NumPorts; port++) begin
-      if (m_axi_arvalid[port] && m_axi_arid[port] >= 6'h20 &&
-          watch_host_read.exists(m_axi_araddr[port]) &&
-          !piece_arvalid_cycle.exists(m_axi_araddr[port]))
-        piece_arvalid_cycle[m_axi_araddr[port]] = cycle;
-    end
-  end
-end
-
-task automatic report_latency_phases(string phase, int unsigned first, ref int most);
-  int unsigned count = 0;
-  longint unsigned sums[4];
-  int phase_most[4];
-  foreach (phase_most[i]) phase_most[i] = -1000;
-  foreach (sums[i]) sums[i] = 0;
-  for (int i = first; i < measured_reads.size(); i++) begin
-    logic [39:0] addr = measured_reads[i];
-    int parts[4];
-    if (!host_first_beat.exists(addr) || !piece_first_beat.exists(addr) ||
-        !piece_ar_cycle.exists(addr) || !host_ar_cycle.exists(addr) ||
-        !piece_arvalid_cycle.exists(addr)) begin
-      tb_error($sformatf("host read %h not measured", addr));
-      continue;
-    end
-    parts[0] = int'(piece_arvalid_cycle[addr] - host_ar_cycle[addr]);
-    parts[1] = int'(piece_ar_cycle[addr] - piece_arvalid_cycle[addr]);
-    parts[2] = int'(host_first_beat[addr] - piece_first_beat[addr]) -
-        int'(host_r_beats_between(addr));
-    parts[3] = parts[0] + parts[1] + parts[2];
-    foreach (parts[k]) begin
-      sums[k] += longint'(parts[k]);
-      if (parts[k] > phase_most[k]) phase_most[k] = parts[k];
-    end
-    count++;
-  end
-  if (count == 0) return;
-  $display("MEASURE host_latency_%s ar_to_arvalid %0.1f/%0d arvalid_to_arready %0.1f/%0d r_to_host %0.1f/%0d added %0.1f/%0d (mean/most of %0d)",
-           phase, real'(sums[0]) / count, phase_most[0], real'(sums[1]) / count, phase_most[1],
-           real'(sums[2]) / count, phase_most[2], real'(sums[3]) / count, phase_most[3], count);
-  if (phase_most[3] > most) most = phase_most[3];
-endtask
-
-// the r_to_host phase excludes host beats of other bursts sent in between, as in
-// target_host_latency, so the sum is the added latency that the target limits
+// the same terms for 64-B reads alone, one phase at a time
 task automatic test_host_latency_phases();
   int most = -1000;
   int unsigned first;
@@ -509,11 +512,11 @@ task automatic test_host_latency_phases();
   // idle
   first = measured_reads.size();
   for (int i = 0; i < 16; i++) begin
-    measured_read(64, 8'(i % 4));
+    measured_read(64);
     repeat (300) @(posedge clk_i);
   end
   wait_host_idle();
-  report_latency_phases("idle", first, most);
+  report_latency_phase("idle", first, most);
 
   // under a full engine load
   first = measured_reads.size();
@@ -521,11 +524,11 @@ task automatic test_host_latency_phases();
     repeat (24) operation(OpAdd, TypeI32, 16384);
     for (int i = 0; i < 32; i++) begin
       repeat (40 + $urandom % 40) @(posedge clk_i);
-      measured_read(64, 8'(4 + i % 4));
+      measured_read(64);
     end
   join
   wait_idle();
-  report_latency_phases("loaded", first, most);
+  report_latency_phase("loaded", first, most);
 
   // behind a read held on a queued command's destination
   first = measured_reads.size();
@@ -535,20 +538,20 @@ task automatic test_host_latency_phases();
     issue(copy_descriptor(alloc(16384), d, 16384));
     void'(host.read(d, 1, 8'h20));
     repeat (4) @(posedge clk_i);
-    measured_read(64, 8'h30);
+    measured_read(64);
     wait_idle();
   end
-  report_latency_phases("behind_held", first, most);
+  report_latency_phase("behind_held", first, most);
 
   // behind reads of other ids
   first = measured_reads.size();
   for (int i = 0; i < 8; i++) begin
     for (int id = 0; id < 8; id++) void'(host.read(HostBase + 40'(64 * ($urandom % 256)), 1, 8'(id)));
-    measured_read(64, 8'h31);
+    measured_read(64);
     wait_idle();
   end
-  report_latency_phases("behind_other_ids", first, most);
-  report_target("host_read_added_cycles_64", real'(most), 4.0, 1'b0);
+  report_latency_phase("behind_other_ids", first, most);
+  report_target("host_read_added_cycles_64", real'(most), real'(HostAddedLimit), 1'b0);
 endtask
 
 // host share on two ports, so that the host port's width is not the limit. reads and writes
