@@ -16,6 +16,12 @@ test that fails because a feature is not built yet, or because a target is
 missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
 with its reason.
 
+The host model and every vault model draw from generators of their own,
+seeded from the test seed and a fixed stream number, and the cycle count is
+updated after every monitor of a clock edge has read it. A test line
+therefore simulates the same way in every build of the same RTL, whatever
+order the simulator gives the processes of one edge.
+
 Each line of the test list names its tier. ``make test`` runs the ``ci``
 tier and ``make test-full`` runs every line. Line and branch coverage is
 collected on the four-port builds and must reach 90% merged. Every ``cp_``
@@ -149,11 +155,18 @@ Corner cases
        FETCH_SLOT_STALL must be non-zero, so the buffer did fill
      - ``starved_oldest``
    * - reset with 32 reads outstanding
-     - ENGINE_READ_TAGS at 32 and vault reads held until every port has 32
-       reads outstanding, which the test requires. Reset, then a descriptor
-       and a host read accepted in the first cycle after reset, and traffic
-       after it
+     - ENGINE_READ_TAGS at 32, vault reads held, 40 adds of 16 KiB, and
+       64-B host reads that top up each port to 32 reads. Every port must
+       hold 32 reads when reset is asserted. Reset, then a descriptor and a
+       host read accepted in the first cycle after reset, and traffic after
+       it
      - ``reset_traffic``
+   * - long host read
+     - A 16 KiB host read as four 4 KiB bursts of one ID beside a
+       continuous 16 KiB copy stream. Every beat must match the model, and
+       every port must carry at least one engine beat in four cycles while
+       the read is outstanding
+     - ``host_long_read``
    * - lowering the tag limit
      - ENGINE_READ_TAGS lowered from 32 to 4 with more than 4 reads
        outstanding on a port, then to 2. The vault model checks that no new
@@ -361,10 +374,13 @@ fails when the figure misses the limit of ``interface.rst``.
        first R beat to the last W beat, 48 copies of 16 KiB
      - ``target_copy``
    * - host read latency
-     - First host R beat minus host AR accept, minus first vault R beat minus
-       vault AR accept of the same piece, minus host R beats of other
-       bursts sent in between. Idle, under 24 queued 16 KiB adds, behind a
-       held read and behind eight reads of other IDs
+     - The request, back-pressure and response terms of ``interface.rst``
+       for every read of 64 B and 256 B, idle, under 24 queued 16 KiB adds,
+       and behind a held read and eight reads of other IDs. Each measured
+       read has an ID of its own. Every read prints its three terms and
+       their sum, each phase prints ``MEASURE host_latency_<phase>`` with
+       the mean and worst of each, and the worst sum is checked against the
+       limit. A read whose terms cannot all be taken fails the test
      - ``target_host_latency``
    * - host share
      - Host beats over all beats on each of eight ports that the host
@@ -373,13 +389,8 @@ fails when the figure misses the limit of ``interface.rst``.
        least one engine beat in four cycles, or the test fails
      - ``target_host_share``, with ``+HOST_256``
    * - host read latency phases
-     - For 64-B reads only, the cycles from host AR accept to ARVALID of the
-       piece, from ARVALID to its accept, and from the first vault R beat to
-       the first host R beat less host beats of other bursts sent in between,
-       idle, under 24 queued 16 KiB adds, behind a held read and behind
-       eight reads of other IDs. Each phase prints ``MEASURE
-       host_latency_<phase>`` with the mean and largest of each part, and
-       the largest sum is checked against the added-latency limit
+     - The same terms for 64-B reads only, with the held read and the reads
+       of other IDs in phases of their own
      - ``host_latency_phases``
    * - host share on few ports
      - As ``target_host_share``, with host reads and writes aimed at two

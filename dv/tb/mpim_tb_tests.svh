@@ -793,6 +793,7 @@ bit test_found;
 `MPIM_TB_TEST(stream)
 `MPIM_TB_TEST(copy_ring)
 `MPIM_TB_TEST(reset_traffic)
+`MPIM_TB_TEST(host_long_read)
 `MPIM_TB_TEST(random_mix)
 `MPIM_TB_TEST(fp_ops)
 `MPIM_TB_TEST(apb_regs)

@@ -203,7 +203,10 @@ endtask
 
 // reset with every port holding 32 reads, then traffic in the first cycle after reset
 task automatic test_reset_traffic();
-  int unsigned full_ports = 0;
+  int unsigned full_ports;
+  int unsigned fewest_port = 0;
+  int unsigned host_reads_sent[NumPorts];
+  logic [7:0] id = 8'h0;
   longint unsigned release_cycle;
   logic [31:0] value;
   vault_latency_min = 50;
@@ -211,25 +214,48 @@ task automatic test_reset_traffic();
   setup();
   set_read_tags(32);
   preload_random(HostBase, 65536);
+  consumer_enable = 1'b0;
+  repeat (2 * consumer_period) @(posedge clk_i);
   vault_hold_reads = 1'b1;
-  // two full-length sources per command, so every port has reads to hold
+
+  // two full-length sources per command, so every port has engine reads to hold
   repeat (40) operation(OpAdd, TypeI32, 16384, 1'b0, 3'd0, 1'b0);
-  // host reads on every port, to fill what the engine's slots leave of each port's 32 tags
-  for (int i = 0; i < 2 * NumPorts; i++) void'(host.read(HostBase + 40'(256 * i), 64, 8'(i)));
+
+  // 64-B host reads top each port up to 32, a port getting its next one once the last is at the vault
+  foreach (host_reads_sent[port]) host_reads_sent[port] = 0;
   repeat (8000) begin
     @(posedge clk_i);
     full_ports = 0;
-    foreach (vault_reads_outstanding[port])
-    if (vault_reads_outstanding[port] >= VaultMaxReads) full_ports++;
+    for (int port = 0; port < NumPorts; port++) begin
+      int unsigned host_reads = vault_reads_outstanding[port] -
+          vault_engine_reads_outstanding[port];
+      if (vault_reads_outstanding[port] >= VaultMaxReads) begin
+        full_ports++;
+      end else if (host_reads >= host_reads_sent[port] && host.read_queue.size() < 4) begin
+        void'(host.read(HostBase + 40'(256 * (port + NumPorts * host_reads_sent[port])), 1, id));
+        host_reads_sent[port]++;
+        id++;
+      end
+    end
     if (full_ports == NumPorts) break;
   end
-  $display("%0d of %0d ports with %0d reads outstanding at reset", full_ports, NumPorts,
-           VaultMaxReads);
-  if (full_ports != NumPorts)
-    tb_error($sformatf("only %0d ports reached %0d reads outstanding", full_ports, VaultMaxReads));
 
-  consumer_enable = 1'b0;
-  repeat (2 * consumer_period) @(posedge clk_i);
+  // counted after the edge before reset, which leaves no edge between count and reset
+  @(posedge clk_i);
+  #(ClockPeriod / 8);
+  full_ports = 0;
+  foreach (vault_reads_outstanding[port]) begin
+    if (vault_reads_outstanding[port] >= VaultMaxReads) full_ports++;
+    if (vault_reads_outstanding[port] < vault_reads_outstanding[fewest_port]) fewest_port = port;
+  end
+  $display("%0d of %0d ports with %0d reads outstanding at reset, fewest %0d on port %0d (%0d engine, %0d host)",
+           full_ports, NumPorts, VaultMaxReads, vault_reads_outstanding[fewest_port], fewest_port,
+           vault_engine_reads_outstanding[fewest_port],
+           vault_reads_outstanding[fewest_port] - vault_engine_reads_outstanding[fewest_port]);
+  if (full_ports != NumPorts)
+    tb_error($sformatf("only %0d ports had %0d reads outstanding at reset", full_ports,
+                       VaultMaxReads));
+
   reset_block();
   vault_hold_reads = 1'b0;
   release_cycle = cycle;
@@ -250,6 +276,43 @@ task automatic test_reset_traffic();
   consumer_enable = 1'b1;
   repeat (20) random_integer_operation(16);
   repeat (100) random_host_access(HostBase, 65536, 4);
+endtask
+
+// a 16 KiB host read, as four bursts of the longest legal length, beside a 16 KiB copy stream
+task automatic test_host_long_read();
+  logic [39:0] base = HostBase + 40'h40_0000;
+  host_txn bursts[4];
+  longint unsigned start;
+  longint unsigned took;
+  bit load_done = 1'b0;
+  setup();
+  preload_random(base, 16384);
+  wait_host_idle();
+  fork
+    while (!load_done) operation(OpCopy, TypeU32, 16384);
+    begin
+      repeat (1500) @(posedge clk_i);
+      clear_measurements();
+      measure_on = 1'b1;
+      start = cycle;
+      foreach (bursts[i]) bursts[i] = host.read(base + 40'(4096 * i), 64, 8'h60);
+      foreach (bursts[i]) while (!bursts[i].done) @(posedge clk_i);
+      took = cycle - start;
+      measure_on = 1'b0;
+      load_done = 1'b1;
+    end
+  join
+  wait_idle();
+  $display("16 KiB host read in %0d cycles", took);
+  foreach (bursts[i])
+  if (!bursts[i].checked) tb_error($sformatf("host read burst %0d never compared", i));
+  for (int port = 0; port < NumPorts; port++) begin
+    $display("port %0d: %0d host beats, %0d engine beats", port, port_host_beats[port],
+             port_engine_beats[port]);
+    if (port_engine_beats[port] < took / 4)
+      tb_error($sformatf("port %0d engine beats %0d in %0d cycles, no full engine load", port,
+                         port_engine_beats[port], took));
+  end
 endtask
 
 // lowering the tag limit with reads outstanding stops only new reads
