@@ -221,7 +221,7 @@ task automatic test_reset_traffic();
   // two full-length sources per command, so every port has engine reads to hold
   repeat (40) operation(OpAdd, TypeI32, 16384, 1'b0, 3'd0, 1'b0);
 
-  // 64-B host reads top each port up to 32, a port getting its next one once the last is at the vault
+  // 64-B host reads top each port up to 32, the next one once the last has reached the vault
   foreach (host_reads_sent[port]) host_reads_sent[port] = 0;
   repeat (8000) begin
     @(posedge clk_i);
