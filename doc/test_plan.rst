@@ -390,7 +390,7 @@ fails when the figure misses the limit of ``interface.rst``.
      - ``target_host_share``, with ``+HOST_256``
    * - host read latency phases
      - The same terms for 64-B reads only, with the held read and the reads
-       of other IDs in phases of their own
+       of other IDs in phases of their own, at full size and at four ports
      - ``host_latency_phases``
    * - host share on few ports
      - As ``target_host_share``, with host reads and writes aimed at two
