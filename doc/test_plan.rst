@@ -483,10 +483,14 @@ Continuous integration
 
 CI runs ``.ci/run`` in a fresh clone with an empty home folder. The script
 installs ccache from Debian when it is missing, fails when any other tool is
-missing, and keeps every cache in ``build/``. Three groups start together
+missing, and keeps every cache in ``build/``. Three groups run side by side
 and share no files: lint, elab and formal, then ``make test`` followed by
-``make coverage-report``, and ``make mutants``. The exit code and time of
-each step are printed with the total.
+``make coverage-report``, and ``make mutants``. With six or more cores the
+three groups start together. With fewer cores ``make mutants`` starts when
+``make coverage-report`` has finished, so that only one group of builds
+runs beside the static group. The exit code, wall time and processor time
+(user and system) of each step are printed with the totals and the load
+average, because the wall time depends on what else runs on the machine.
 
 .. list-table::
    :header-rows: 1
@@ -537,7 +541,9 @@ Mutants
 ~~~~~~~
 
 A row of the mutant table names one test. A unit row names a make target of
-a unit testbench with one seed. A top-level row names a test on
+a unit testbench with one seed, on the smallest configuration that reaches
+its line (the sequencer rows use the four-entry, four-port configuration).
+A top-level row names a test on
 ``intmove4`` and sets its cycle watchdog (``+TIMEOUT``) to about four times
 the cycles that test takes on the unchanged design, so that a mutant that
 hangs the block fails in seconds rather than after the default 400,000
@@ -552,6 +558,26 @@ serves every file of a copy except the few of the mutated module (and, for
 some mutants, of testbench code scheduled with it). The baseline build
 fills the cache. These options apply to the mutant copies only, and ``make test``
 builds as before.
+
+A row can instead name an equivalence check, ``eqy:`` followed by the name
+of an eqy configuration in ``dv/mutants``. The mutated file of the copy is
+compared with the tree, and the row passes when every partition is proved
+equivalent. M20, the reset value of the first host read tag's valid flop,
+is checked this way on one vault port. Its harness
+(``mpim_vault_port_reset_env``) starts the port in reset and keeps the host
+read valid low in the first cycle after reset, as ``mpim_host_read`` does,
+because that valid is gated by ``rhaz_valid_q``, which resets low. The
+changed flop, the AR hold flops and the harness signals are left unmatched,
+so that their reset values lie inside the partitions that use them, and
+``abc pdr`` proves those partitions. Without the first-cycle rule the same
+check reports the two designs different.
+
+A survivor without a killing test or a proof may be waived, two at most,
+each with its reason in ``dv/mutants/waived.tsv``. M12 is waived because its
+changed reset value is overwritten before it can matter. M21 is waived
+because the specification allows it: it delays a waiting host write's first
+beat of credit by one engine beat, which keeps the host share above one
+eighth.
 
 Checks outside CI
 ~~~~~~~~~~~~~~~~~
