@@ -575,9 +575,11 @@ check reports the two designs different.
 A survivor without a killing test or a proof may be waived, two at most,
 each with its reason in ``dv/mutants/waived.tsv``. M12 is waived because its
 changed reset value is overwritten before it can matter. M21 is waived
-because the specification allows it: it delays a waiting host write's first
-beat of credit by one engine beat, which keeps the host share above one
-eighth.
+because the specification gives only the one-eighth floor of the host
+share and the mutant only delays a waiting host write's first beat of
+credit by one engine beat. Its share stayed above one eighth in every
+``host_write_share`` run, which uses 256-B writes. A saturated port with
+64-B host writes has not been measured for either design.
 
 Checks outside CI
 ~~~~~~~~~~~~~~~~~
