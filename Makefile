@@ -76,19 +76,21 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 MURPHI_MODELS := mpim_order mpim_pipe
+MURPHI_THREADS ?= 2
 
 model: $(addprefix model-,$(MURPHI_MODELS))
 
 model-%:
 	@mkdir -p $(BUILD_DIR)/murphi
-	rumur dv/murphi/$*.m -o $(BUILD_DIR)/murphi/$*.c
+	rumur --threads $(MURPHI_THREADS) dv/murphi/$*.m -o $(BUILD_DIR)/murphi/$*.c
 	cc -O2 -mcx16 -o $(BUILD_DIR)/murphi/$* $(BUILD_DIR)/murphi/$*.c -lpthread
 	timeout 300 $(BUILD_DIR)/murphi/$* > $(BUILD_DIR)/murphi/$*.out; status=$$?; tail -4 $(BUILD_DIR)/murphi/$*.out; \
 	  grep -q "No error found" $(BUILD_DIR)/murphi/$*.out && [ $$status -eq 0 ]
 
 # scripted pipeline runs: script, constants changed from the built rules, and
 # the error that the changed rules must give; with the built rules the same
-# script must end with no error found
+# script must end with no error trace, and rumur counts each cover that the
+# script cannot reach as an error
 PIPE_SCRIPTS := 1:ProducerRule=0:copy_writes_a_wrong_version \
   2:RefuseRule=0:use_count_matches_the_holders \
   3:CapRule=0,FreshOrder=1,FreshRule=0:engine_stuck \
@@ -106,12 +108,15 @@ model-pipe-scripts:
 	        sed -i -E "s/^  $${change%%=*}: .*/  $${change%%=*}: $${change#*=};/" $$name.m; \
 	      done; \
 	    fi; \
-	    rumur $$name.m -o $$name.c >/dev/null; \
+	    rumur --threads $(MURPHI_THREADS) $$name.m -o $$name.c >/dev/null; \
 	    cc -O2 -mcx16 -o $$name $$name.c -lpthread; \
 	    timeout 300 $$name > $$name.out || true; \
 	    trace=$$(grep -A2 "error trace for" $$name.out | sed -n 3p | sed 's/^[[:space:]]*//'); \
 	    echo "script $$script, $$rules rules: $${trace:-no error trace}"; \
-	    if [ $$rules = built ]; then grep -q "No error found" $$name.out; \
+	    if [ $$rules = built ]; then \
+	      errors=$$(sed -n 's/^[[:space:]]*\([0-9]*\) error(s) found.*/\1/p' $$name.out); \
+	      grep -q "State Space Explored" $$name.out && [ -z "$$trace" ] \
+	        && [ "$${errors:-0}" -eq "$$(grep -c 'not hit' $$name.out)" ]; \
 	    else echo "$$trace" | grep -q "$$expect"; fi; \
 	  done; \
 	done

@@ -470,6 +470,8 @@ queue of three entries, three commands per run over four sectors, and one
 read tag and one outstanding write per port. A run starts with a COPY of two
 sectors, whose second read can hold the frontier, and goes on with COPY
 commands and lane operations of one sector, with a vector source B. The
+first COPY reads sectors 0 and 1 and writes sectors 2 and 3, and no later
+command writes a sector that it reads itself. The
 lanes read the operands of a sector in one cycle and write its result in
 the next. This is the smallest size at which a lane operation meets two live
 producers, one for A and one for B, while its bank is down to the reserve.
@@ -505,6 +507,13 @@ It leaves out FILL, scalar B, faults and flushes, host accesses, partial
 sectors, the completion ring, the use-count limit, lane operations of more
 than one sector, more than one sector of a command per bank, the sub-bank
 placement of B slots and the latencies of the RTL beyond one lanes stage.
+To keep ``make model`` within five minutes, the default run also leaves out
+a first COPY whose destination meets its own source or wraps past sector
+3, a COPY onto its own source, and a lane operation whose destination is
+its own A or B sector or whose A and B are one sector. A command that
+overwrites its own source is left to
+the simulations (``overlap_offset`` and ``random_overlap``). The scripted
+runs keep their own commands.
 The constants ``CapRule``, ``ProducerRule``, ``LaneLinks``, ``FreshRule``,
 ``FreshOrder``, ``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the
 rules, and ``Script`` selects a fixed set of commands.
@@ -541,9 +550,13 @@ command still allocating may take the reserve for its fresh slot
 because the fresh slot is allocated in the walker's own bank. The fresh
 slot in the destination's bank (``FreshBank = 1``) was run on script 3 only
 and passes it with every fresh rule. Script 4 is case DR1 of the design
-review with a lane reader. The default run explores 4,454,999 states with no error. It took
-510 s on four threads of a shared eight-core host under a load of about 20,
-where the 300 s limit of ``make model`` cuts it.
+review with a lane reader. The default run explores 326,610 states with no
+error and reaches every cover. ``make model`` runs each model on two threads
+(``MURPHI_THREADS``). On a shared eight-core host under a load of about 30,
+the pipeline model took 115 s and the message model 27 s, and the whole
+target 253 s with compilation. Before the cut, the default run explored
+4,454,999 states and took 680 s on two threads of the same host under a load
+of about 18.
 
 Vault side
 ----------

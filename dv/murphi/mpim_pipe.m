@@ -480,7 +480,10 @@ end;
 
 -- Rotating every sector by one moves every port by one, so the first source
 -- may start at sector 0. Any run starts with a COPY of two sectors, whose
--- second read can hold the frontier, and goes on with single sectors.
+-- second read can hold the frontier, and goes on with single sectors. To stay
+-- within the run time of make model, the first COPY writes sectors 2 and 3,
+-- no later command writes a sector that it reads itself, and the two
+-- sources of a lane operation differ.
 --
 -- Script 1: a younger writer that is already data-complete does not count
 -- against a sole producer, so the fourth command links to the first one's
@@ -503,9 +506,9 @@ begin
   endif;
   if Script = 0 then
     if n = 1 then
-      return op = Copy & a = 0 & len = 2;
+      return op = Copy & a = 0 & d = 2 & len = 2;
     else
-      return len = 1;
+      return len = 1 & d != a & (op = Copy | (d != b & b != a));
     endif;
   endif;
   if Script = 1 then
