@@ -13,8 +13,25 @@ work=$(cd "$work" && pwd)
 # absolute file list, so that sby can run from its own folder
 sed "s|^|$root/|" rtl/mpim_full.f >"$work/rtl.f"
 
-for harness in sequencer vault_port; do
-  sed -e "s|@RTL_F@|$work/rtl.f|" -e "s|@HARNESS@|$root/dv/formal/mpim_${harness}_formal.sv|" \
+# the engine harness does not reach the depth of a complete command in CI's time, so it runs
+# only when its tasks are named
+harnesses="sequencer vault_port engine"
+default_harnesses="sequencer vault_port"
+
+# the engine harness has its own lanes, vault slaves and scoreboard
+harness_files() {
+  case $1 in
+    engine) echo lanes_formal vault_slave_formal engine_scoreboard_formal engine_formal ;;
+    *) echo "$1_formal" ;;
+  esac
+}
+
+for harness in $harnesses; do
+  files=""
+  for name in $(harness_files "$harness"); do
+    files="$files $root/dv/formal/mpim_$name.sv"
+  done
+  sed -e "s|@RTL_F@|$work/rtl.f|" -e "s|@HARNESS@|${files# }|" \
     "dv/formal/mpim_$harness.sby" >"$work/$harness.sby"
 done
 
@@ -22,7 +39,7 @@ if [ $# -gt 0 ]; then
   runs="$*"
 else
   runs=""
-  for harness in sequencer vault_port; do
+  for harness in $default_harnesses; do
     for task in $(sed -n '/^\[tasks\]/,/^\[/p' "dv/formal/mpim_$harness.sby" | grep -vE '^\[|^\s*$'); do
       runs="$runs $harness:$task"
     done
@@ -30,12 +47,15 @@ else
 fi
 
 run() {
-  local harness=${1%%:*} task=${1#*:} dir status
+  local harness=${1%%:*} task=${1#*:} dir status code
   dir="$work/${harness}_$task"
   rm -rf "$dir"
   timeout "$limit" sby -f -d "$dir" "$work/$harness.sby" "$task" >"$dir.log" 2>&1
+  code=$?
   status=$(grep -oE 'DONE \((PASS|FAIL|UNKNOWN|TIMEOUT|ERROR)' "$dir.log" | tail -1 | cut -d'(' -f2)
-  if [ "$status" = PASS ]; then
+
+  # a task that expects a failure ends with FAIL and exit code 0
+  if [ -n "$status" ] && [ "$code" -eq 0 ]; then
     echo "PASS $harness $task"
   else
     echo "FAIL $harness $task: ${status:-no result} ($dir.log)"
