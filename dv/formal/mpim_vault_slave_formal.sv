@@ -5,7 +5,8 @@ module mpim_vault_slave_formal
     parameter int unsigned ServiceBound = 3,
     localparam int unsigned ReadIdW = (ReadIds > 1) ? $clog2(ReadIds) : 1,
     localparam int unsigned WriteIds = 2,
-    localparam int unsigned OwedW = 4,
+    localparam int unsigned WriteHistory = 16,
+    localparam int unsigned HistoryW = $clog2(WriteHistory) + 1,
     localparam int unsigned TimerW = 4
 ) (
     input logic clk_i,
@@ -46,7 +47,7 @@ module mpim_vault_slave_formal
     output logic         r_last_fire_o
 );
 
-  typedef logic [OwedW-1:0] owed_t;
+  typedef logic [HistoryW-1:0] history_t;
   typedef logic [TimerW-1:0] timer_t;
 
   logic ar_fire;
@@ -108,52 +109,30 @@ module mpim_vault_slave_formal
   assign r_fire_o = r_fire;
   assign r_last_fire_o = r_fire && vault_r_o.last;
 
-  // write bursts whose address and last beat were both taken, per id
-  owed_t [WriteIds-1:0] aw_count_q;
-  owed_t [WriteIds-1:0] w_count_q;
-  owed_t [WriteIds-1:0] b_count_q;
-  logic [7:0] w_order_q;
-  logic [3:0] w_order_count_q;
-  logic aw_id;
-  logic w_id;
+  // write bursts whose address and last beat were both taken, per id. W bursts follow their
+  // addresses in order but may run ahead of them, so the n-th last beat closes the n-th address.
+  // A run makes at most one engine write per command and one record write per command on a port.
+  logic [WriteHistory-1:0] aw_history_q;
+  history_t aw_total_q;
+  history_t w_total_q;
+  history_t [WriteIds-1:0] b_count_q;
+  history_t closed;
+  history_t [WriteIds-1:0] closed_count;
   logic [WriteIds-1:0] b_owed;
-
-  // write data follows its address in order, so the id of a last beat is that of the oldest
-  // burst whose last beat is still owed
-  assign aw_id = vault_aw_i.id == VaultAwIdRecord;
-  assign w_id = w_order_q[0];
-
-  logic [7:0] w_order_next;
-  logic [3:0] w_order_count_next;
-
-  always_comb begin
-    w_order_next = w_order_q;
-    w_order_count_next = w_order_count_q;
-    if (w_last_fire) begin
-      w_order_next = w_order_next >> 1;
-      w_order_count_next = w_order_count_next - 1'b1;
-    end
-    if (aw_fire) begin
-      w_order_next[w_order_count_next[2:0]] = aw_id;
-      w_order_count_next = w_order_count_next + 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_order_q <= '0;
-      w_order_count_q <= '0;
-      aw_count_q <= '0;
-      w_count_q <= '0;
+      aw_history_q <= '0;
+      aw_total_q <= '0;
+      w_total_q <= '0;
       b_count_q <= '0;
     end else begin
-      w_order_q <= w_order_next;
-      w_order_count_q <= w_order_count_next;
-      if (aw_fire) begin
-        aw_count_q[aw_id] <= aw_count_q[aw_id] + 1'b1;
+      if (aw_fire && aw_total_q != history_t'(WriteHistory)) begin
+        aw_history_q[aw_total_q[HistoryW-2:0]] <= vault_aw_i.id == VaultAwIdRecord;
+        aw_total_q <= aw_total_q + 1'b1;
       end
-      if (w_last_fire) begin
-        w_count_q[w_id] <= w_count_q[w_id] + 1'b1;
+      if (w_last_fire && w_total_q != history_t'(WriteHistory)) begin
+        w_total_q <= w_total_q + 1'b1;
       end
       if (b_fire) begin
         b_count_q[b_id_i] <= b_count_q[b_id_i] + 1'b1;
@@ -162,8 +141,15 @@ module mpim_vault_slave_formal
   end
 
   always_comb begin
+    closed = (aw_total_q < w_total_q) ? aw_total_q : w_total_q;
+    closed_count = '0;
+    for (int entry = 0; entry < WriteHistory; entry++) begin
+      if (history_t'(entry) < closed) begin
+        closed_count[aw_history_q[entry]] = closed_count[aw_history_q[entry]] + 1'b1;
+      end
+    end
     for (int id = 0; id < WriteIds; id++) begin
-      b_owed[id] = (aw_count_q[id] != b_count_q[id]) && (w_count_q[id] != b_count_q[id]);
+      b_owed[id] = closed_count[id] > b_count_q[id];
     end
   end
 
