@@ -463,17 +463,17 @@ command order. With the host-write condition of the link rule removed
 
 A second Murphi model (``dv/murphi/mpim_pipe.m``) runs the fetch walkers,
 the slot table with its states, use counts, keys and link marks, the
-reserve, the link cap, the lanes, the writeback walkers and the frontier one
-clock cycle per rule, with vault reads returning and writes acknowledged in
-any cycle. It has two ports, three slots per bank with a reserve of one, a
-queue of three entries, three commands per run over four sectors, and one
-read tag and one outstanding write per port. A run starts with a COPY of two
-sectors, whose second read can hold the frontier, and goes on with COPY
-commands and lane operations of one sector, with a vector source B. The
-first COPY reads sectors 0 and 1 and writes sectors 2 and 3, and no later
-command writes a sector that it reads itself. The
-lanes read the operands of a sector in one cycle and write its result in
-the next. This is the smallest size at which a lane operation meets two live
+reserve, the link cap, the lanes, the writeback walkers and the frontier
+one clock cycle per rule, with vault reads returning and writes
+acknowledged in any cycle. It has two ports, three slots per bank with a
+reserve of one, a queue of three entries, three commands per run over four
+sectors, and one read tag and one outstanding write per port. A run starts
+with a COPY of two sectors, whose second read can hold the frontier, and
+goes on with COPY commands and lane operations of one sector, with a vector
+source B. The first COPY reads sectors 0 and 1 and writes sectors 2 and 3,
+and no later command writes a sector that it reads itself. The lanes read
+the operands of a sector in one cycle and write its result in the next.
+This is the smallest size at which a lane operation meets two live
 producers, one for A and one for B, while its bank is down to the reserve.
 
 Each source records a producer at accept when its only queued writer is one
@@ -508,15 +508,14 @@ sectors, the completion ring, the use-count limit, lane operations of more
 than one sector, more than one sector of a command per bank, the sub-bank
 placement of B slots and the latencies of the RTL beyond one lanes stage.
 To keep ``make model`` within five minutes, the default run also leaves out
-a first COPY whose destination meets its own source or wraps past sector
-3, a COPY onto its own source, and a lane operation whose destination is
-its own A or B sector or whose A and B are one sector. A command that
-overwrites its own source is left to
-the simulations (``overlap_offset`` and ``random_overlap``). The scripted
-runs keep their own commands.
-The constants ``CapRule``, ``ProducerRule``, ``LaneLinks``, ``FreshRule``,
-``FreshOrder``, ``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the
-rules, and ``Script`` selects a fixed set of commands.
+a first COPY that writes other sectors than 2 and 3, a COPY onto its own
+source, and a lane operation whose destination is its own A or B sector or
+whose A and B are one sector. A command that overwrites its own source is
+left to the simulations (``overlap_offset`` and ``random_overlap``). The
+scripted runs keep their own commands. The constants ``CapRule``,
+``ProducerRule``, ``LaneLinks``, ``FreshRule``, ``FreshOrder``,
+``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the rules, and
+``Script`` selects a fixed set of commands.
 
 =============== ============================================= ======================
 Script          Commands                                      Rule changed, outcome

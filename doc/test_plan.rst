@@ -70,6 +70,16 @@ These checks run in every top-level test.
    * - APB
      - Every PSLVERR and every read value that the model predicts, including
        ENGINE_READ_TAGS and its range check
+   * - ``mpim_engine_checker``
+     - Bound to ``mpim_top``: every engine read and every accepted link
+       names a source sector that the oldest visible command owing it has
+       not yet read or linked, and every engine write a destination sector
+       not yet written. A record with OK or WRITE_ERROR follows the return
+       of every read or a link for each source sector, and the write and
+       acknowledgement of each destination sector, of its command. A
+       READ_ERROR record names the lowest erring sector, source A first, a
+       command with a read error ends with READ_ERROR or CANCELLED, and a
+       faulting or cancelled command has written nothing
 
 Main path
 ---------
@@ -478,6 +488,122 @@ Two planned points cannot be seen at the ports and have no cover point: a
 full hold table and a bank allocation granted from the reserve. The unit
 checkers are the place for them.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal`` at four
+ports and four queue entries. A property is an immediate assertion over
+history registers of its harness, and the same property is a concurrent
+assertion in a bound checker that every top-level test runs. A task passes
+only when SymbiYosys reports PASS. A task that fails, ends undecided or runs
+past ``FORMAL_TIMEOUT`` (900 s) fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 12 26
+
+   * - Harness
+     - Tasks
+     - Depth
+     - Checker in simulation
+   * - ``mpim_sequencer_formal``
+     - ``records``, ``read_error``, ``release``, ``host_wait``, ``fault``,
+       ``fault_no_clear``, ``progress``
+     - 18, progress 32
+     - ``mpim_invariants_checker``
+   * - ``mpim_vault_port_formal``
+     - ``axi``, ``engine``, ``engine_always_ready``, ``host``
+     - 12
+     - ``mpim_invariants_checker``
+   * - ``mpim_engine_formal``
+     - ``reach``, ``safety``, ``progress`` (``make formal-engine`` only)
+     - see below
+     - ``mpim_engine_checker``, ``mpim_invariants_checker``
+
+Engine harness
+~~~~~~~~~~~~~~
+
+The engine harness connects the sequencer, fetch, operand buffer, writeback
+and four vault ports as ``mpim_top`` does, with four slots per bank, a
+reserve of one slot and two engine read tags per port. Descriptors are
+driven in place of the host port. The registers are constants: one region
+over the whole space with every permission, every context enabled, a ring
+of 16 records at sector 0x80 that software consumes at once, and no
+HALT_CLEAR. Every vault is a free AXI slave (``mpim_vault_slave_formal``).
+It takes addresses and data at will, answers any open read burst beat by
+beat and any write whose address and last beat it has taken, gives OKAY or
+SLVERR on each, and holds a response until it is taken. Read data is zero
+and flops without reset start at zero, so the data paths fold away.
+
+A run has four commands, each a COPY or a FILL of up to 1 KiB, so every
+sector of a command lies on its own port. Sources of different operands and
+destinations of different commands never share a sector, which lets every
+vault access name its command. A source may meet an older or a younger
+destination, so forwarding, source waits and held writes stay in. The
+lanes are replaced by ``mpim_lanes_formal``, which drives the lanes' done
+pointer one lookup latency behind the tail and no lane request, lookup,
+buffer access or flag. Lane operations are therefore not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Task
+     - Property
+   * - ``safety``
+     - Every engine read and every accepted link names a sector that a
+       command requested and that has not been read or linked before.
+       Every engine write names a destination sector not written before.
+       A record with OK or WRITE_ERROR follows the return of every read and
+       the acknowledgement of every write of its command. A READ_ERROR
+       record names the failing sector of lowest offset that the vault
+       answered with an error, source A first. A command with a read error
+       ends with READ_ERROR or CANCELLED, a faulting or cancelled command
+       writes nothing, and no write of a command younger than a faulted one
+       is issued.
+   * - ``reach``
+     - A COPY of four sectors ends with an OK record. The vault answers at
+       once (``MPIM_FORMAL_EAGER``), and the task expects the assertion to
+       fail. The depth of its trace is the depth of a complete command.
+   * - ``progress``
+     - While every vault takes and answers each transfer within three
+       cycles, the oldest command retires within 80 cycles.
+
+The engine tasks use ``abc bmc3``. On this harness a cover run of
+``smtbmc`` with bitwuzla needed about seven minutes to reach step 17, and
+``abc bmc3`` nine seconds. Each task first spends 8 to 14 minutes in Yosys
+on a shared eight-core host, most of it folding the data paths away. The
+depths below were reached in this session on that host under a load of
+about 25, and none of them covers a complete command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Task
+     - Depth set
+     - Result
+   * - ``reach``
+     - 80
+     - @REACH@
+   * - ``safety``
+     - 64
+     - No violation in cycles 0 to 15 (16 steps in 16 minutes). Step 16 did
+       not finish in the next 24 minutes. The run used the vault slave
+       before its write-response tracking was corrected. Undecided at the
+       depth set
+   * - ``progress``
+     - 96
+     - Not run. Undecided
+
+The depth set for ``safety`` is meant to cover the first command of a run
+from its descriptor to its record, and ``progress`` needs more steps than
+its bound. Both wait for the ``reach`` trace to fix the depth. Until then
+the engine tasks stay out of ``make formal`` and are listed in
+``dv/tests/known_issues.txt``, and the properties are checked in simulation
+only, by ``mpim_engine_checker`` and by the progress assertion of
+``mpim_invariants_checker``.
+
 Continuous integration
 ----------------------
 
@@ -507,7 +633,7 @@ each step are printed with the total.
      - elab
    * - ``make formal``
      - The sequencer and vault port proofs of ``dv/formal``
-     - formal
+     - formal, except the engine-level proofs
    * - ``make test``
      - The model self-check, the sequencer, operand-buffer and FMA
        testbenches, and the ``ci`` tier of the test list
@@ -568,5 +694,8 @@ Checks outside CI
        aim without it
    * - ``make model``
      - The Murphi models run outside CI by rule
+   * - ``make formal-engine``
+     - The engine harness does not reach the depth of a complete command
+       within the time of CI (see Formal proofs)
    * - ``make synth``
      - Synthesis and timing are release checks

@@ -5,10 +5,10 @@ progress
 
 [options]
 mode bmc
-reach: depth 60
+reach: depth 80
 reach: expect fail
-safety: depth 40
-progress: depth 48
+safety: depth 64
+progress: depth 96
 
 [engines]
 abc bmc3
@@ -16,7 +16,7 @@ abc bmc3
 [script]
 reach: read_slang -D MPIM_FORMAL_REACH -D MPIM_FORMAL_EAGER -f @RTL_F@ @HARNESS@ --top mpim_engine_formal
 safety: read_slang -D MPIM_FORMAL_ONCE -D MPIM_FORMAL_FAULT -f @RTL_F@ @HARNESS@ --top mpim_engine_formal
-progress: read_slang -D MPIM_FORMAL_PROGRESS -f @RTL_F@ @HARNESS@ --top mpim_engine_formal
+progress: read_slang -D MPIM_FORMAL_PROGRESS -G RetireBound=80 -f @RTL_F@ @HARNESS@ --top mpim_engine_formal
 prep -flatten -top mpim_engine_formal
 memory_map
 setundef -init -zero
