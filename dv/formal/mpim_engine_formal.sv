@@ -182,9 +182,9 @@ module mpim_engine_formal
   /* verilator lint_on UNUSEDSIGNAL */
 
   mpim_sequencer #(
-      .NumPorts(NumPorts),
+      .NumPorts  (NumPorts),
       .QueueDepth(QueueDepth),
-      .FpEnable(1'b0)
+      .FpEnable  (1'b0)
   ) u_sequencer (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -318,7 +318,7 @@ module mpim_engine_formal
   );
 
   mpim_lanes_formal #(
-      .NumPorts(NumPorts),
+      .NumPorts  (NumPorts),
       .QueueDepth(QueueDepth)
   ) u_lanes (
       .clk_i(clk_i),
@@ -350,7 +350,7 @@ module mpim_engine_formal
   );
 
   mpim_writeback #(
-      .NumPorts(NumPorts),
+      .NumPorts  (NumPorts),
       .QueueDepth(QueueDepth)
   ) u_writeback (
       .clk_i(clk_i),

@@ -81,10 +81,10 @@ module mpim_engine_scoreboard_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_count_q <= '0;
+      desc_count_q   <= '0;
       record_count_q <= '0;
     end else begin
-      desc_count_q <= desc_count_q + count_t'(desc_fire);
+      desc_count_q   <= desc_count_q + count_t'(desc_fire);
       record_count_q <= record_count_q + count_t'(record_fire);
     end
   end
@@ -130,8 +130,12 @@ module mpim_engine_scoreboard_formal
           assume (apart(desc_d, desc_sectors, dst_q[cmd], sectors_q[cmd]));
           for (int operand = 0; operand < 2; operand++) begin
             if (reads_q[cmd][operand]) begin
-              assume (!desc_reads_a || apart(desc_a, desc_sectors, src_q[cmd][operand], sectors_q[cmd]));
-              assume (!desc_reads_b || apart(desc_b, desc_sectors, src_q[cmd][operand], sectors_q[cmd]));
+              assume (!desc_reads_a || apart(
+                  desc_a, desc_sectors, src_q[cmd][operand], sectors_q[cmd]
+              ));
+              assume (!desc_reads_b || apart(
+                  desc_b, desc_sectors, src_q[cmd][operand], sectors_q[cmd]
+              ));
             end
           end
         end
@@ -285,7 +289,7 @@ module mpim_engine_scoreboard_formal
       end
       if (record_fire) begin
         recorded_q[record_cmd] <= 1'b1;
-        faulted_q[record_cmd] <= record_data.status[3];
+        faulted_q[record_cmd]  <= record_data.status[3];
       end
     end
   end
@@ -328,17 +332,17 @@ module mpim_engine_scoreboard_formal
     end
 
     // lowest offset first, source A before B
-    first_error_found = 1'b0;
+    first_error_found   = 1'b0;
     first_error_operand = OperandNone;
-    first_error_sector = '0;
+    first_error_sector  = '0;
     for (int offset = NumPorts - 1; offset >= 0; offset--) begin
       for (int operand = 1; operand >= 0; operand--) begin
         port_t port;
         port = port_t'(src_q[record_cmd][operand][PortW-1:0] + port_t'(offset));
         if (error_q[record_cmd][operand][port]) begin
-          first_error_found = 1'b1;
+          first_error_found   = 1'b1;
           first_error_operand = (operand == OpA) ? OperandA : OperandB;
-          first_error_sector = expect_sector[record_cmd][operand][port];
+          first_error_sector  = expect_sector[record_cmd][operand][port];
         end
       end
     end
@@ -365,7 +369,7 @@ module mpim_engine_scoreboard_formal
           end
         end
         if (aw_hit[cmd][port]) begin
-          aw_named[port] = 1'b1;
+          aw_named[port]  = 1'b1;
           aw_repeat[port] = aw_repeat[port] || written_q[cmd][port];
           for (int older = 0; older < cmd; older++) begin
             aw_after_fault[port] = aw_after_fault[port] || faulted_q[older];

@@ -1,9 +1,9 @@
 module mpim_lanes_formal
   import mpim_pkg::*;
 #(
-    parameter int unsigned NumPorts = DefNumPorts,
-    parameter int unsigned QueueDepth = DefQueueDepth,
-    localparam int unsigned DoneDelay = LookupLatency
+    parameter  int unsigned NumPorts   = DefNumPorts,
+    parameter  int unsigned QueueDepth = DefQueueDepth,
+    localparam int unsigned DoneDelay  = LookupLatency
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -71,8 +71,8 @@ module mpim_vault_slave_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
-      beat_q <= '0;
+      open_q   <= '0;
+      beat_q   <= '0;
       sector_q <= '0;
     end else begin
       if (r_fire) begin
@@ -82,8 +82,8 @@ module mpim_vault_slave_formal
         end
       end
       if (ar_fire) begin
-        open_q[ar_id] <= 1'b1;
-        beat_q[ar_id] <= '0;
+        open_q[ar_id]   <= 1'b1;
+        beat_q[ar_id]   <= '0;
         sector_q[ar_id] <= vault_ar_i.addr[AddrW-1:SectorOffW];
       end
     end
@@ -164,18 +164,18 @@ module mpim_vault_slave_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_wait_q <= 1'b0;
-      r_id_q <= '0;
-      r_err_q <= 1'b0;
+      r_id_q   <= '0;
+      r_err_q  <= 1'b0;
       b_wait_q <= 1'b0;
-      b_id_q <= 1'b0;
-      b_err_q <= 1'b0;
+      b_id_q   <= 1'b0;
+      b_err_q  <= 1'b0;
     end else begin
       r_wait_q <= vault_r_valid_o && !vault_r_ready_i;
-      r_id_q <= r_id_i;
-      r_err_q <= r_err_i;
+      r_id_q   <= r_id_i;
+      r_err_q  <= r_err_i;
       b_wait_q <= vault_b_valid_o && !vault_b_ready_i;
-      b_id_q <= b_id_i;
-      b_err_q <= b_err_i;
+      b_id_q   <= b_id_i;
+      b_err_q  <= b_err_i;
     end
   end
 
@@ -211,13 +211,13 @@ module mpim_vault_slave_formal
     if (!rst_ni) begin
       ar_timer_q <= '0;
       aw_timer_q <= '0;
-      w_timer_q <= '0;
-      r_timer_q <= '0;
-      b_timer_q <= '0;
+      w_timer_q  <= '0;
+      r_timer_q  <= '0;
+      b_timer_q  <= '0;
     end else begin
       ar_timer_q <= (vault_ar_valid_i && !ar_fire) ? ar_timer_q + 1'b1 : '0;
       aw_timer_q <= (vault_aw_valid_i && !aw_fire) ? aw_timer_q + 1'b1 : '0;
-      w_timer_q <= (vault_w_valid_i && !vault_w_ready_o) ? w_timer_q + 1'b1 : '0;
+      w_timer_q  <= (vault_w_valid_i && !vault_w_ready_o) ? w_timer_q + 1'b1 : '0;
       if (open_q == '0 || r_fire) begin
         r_timer_q <= '0;
       end else if (vault_r_ready_i) begin

@@ -96,7 +96,7 @@ module mpim_engine_checker
       end
     endcase
     offset = sector - base;
-    index = sector_idx_t'(offset);
+    index  = sector_idx_t'(offset);
     return uses && offset < sector_addr_t'(info.num_sectors);
   endfunction
 
@@ -113,17 +113,16 @@ module mpim_engine_checker
     for (int entry = 0; entry < QueueDepth; entry++) begin
       owed[entry] = sectors_t'((65'(1) << seq_cmd_table[entry].num_sectors) - 1'b1);
       expect_ops[entry][OpA] = seq_cmd_table[entry].run && op_reads_a(seq_cmd_table[entry].opcode);
-      expect_ops[entry][OpB] = seq_cmd_table[entry].run
-          && op_reads_b_vector(seq_cmd_table[entry].opcode, seq_cmd_table[entry].b_scalar);
+      expect_ops[entry][OpB] = seq_cmd_table[entry].run &&
+          op_reads_b_vector(seq_cmd_table[entry].opcode, seq_cmd_table[entry].b_scalar);
       expect_ops[entry][OpD] = seq_cmd_table[entry].run;
     end
   end
 
   // an access belongs to the oldest visible command that still owes it
-  function automatic owner_t find_owner(sector_addr_t sector, logic write,
-                                        logic [QueueDepth-1:0] live, idx_t from,
-                                        cmd_info_t [QueueDepth-1:0] table_,
-                                        sectors_t [QueueDepth-1:0][2:0] taken);
+  function automatic owner_t find_owner(
+      sector_addr_t sector, logic write, logic [QueueDepth-1:0] live, idx_t from,
+      cmd_info_t [QueueDepth-1:0] table_, sectors_t [QueueDepth-1:0][2:0] taken);
     owner_t owner;
     owner = '0;
     for (int age = QueueDepth - 1; age >= 0; age--) begin
@@ -131,12 +130,13 @@ module mpim_engine_checker
       entry = idx_t'(from + idx_t'(age));
       for (int operand = OpD; operand >= OpA; operand--) begin
         sector_idx_t index;
-        if ((operand == OpD) == write && live[entry]
-            && owns(table_[entry], operand, sector, index) && !taken[entry][operand][index]) begin
-          owner.found = 1'b1;
-          owner.entry = entry;
+        if ((operand == OpD) == write && live[entry] && owns(
+                table_[entry], operand, sector, index
+            ) && !taken[entry][operand][index]) begin
+          owner.found   = 1'b1;
+          owner.entry   = entry;
           owner.operand = 2'(operand);
-          owner.sector = index;
+          owner.sector  = index;
         end
       end
     end
@@ -169,10 +169,10 @@ module mpim_engine_checker
       b_fire[port] = m_axi_bvalid[port] && m_axi_bready[port] && m_axi_bid[port] == VaultAwIdEngine;
       link_taken[port] = fetch_opbuf_link_valid[port] && opbuf_fetch_link_done[port]
                       && opbuf_fetch_link_ok[port];
-      ar_owner[port] = find_owner(m_axi_araddr[port][AddrW-1:SectorOffW], 1'b0, visible,
-                                  head_index, seq_cmd_table, taken);
-      aw_owner[port] = find_owner(m_axi_awaddr[port][AddrW-1:SectorOffW], 1'b1, visible,
-                                  head_index, seq_cmd_table, taken);
+      ar_owner[port] = find_owner(m_axi_araddr[port][AddrW-1:SectorOffW], 1'b0, visible, head_index,
+                                  seq_cmd_table, taken);
+      aw_owner[port] = find_owner(m_axi_awaddr[port][AddrW-1:SectorOffW], 1'b1, visible, head_index,
+                                  seq_cmd_table, taken);
     end
   end
 
@@ -214,8 +214,8 @@ module mpim_engine_checker
   record_t record_data;
   idx_t record_entry;
 
-  assign record_fire = (seq_vp_rec_valid & vp_seq_rec_ready) != '0;
-  assign record_data = record_t'(seq_vp_rec.data);
+  assign record_fire  = (seq_vp_rec_valid & vp_seq_rec_ready) != '0;
+  assign record_data  = record_t'(seq_vp_rec.data);
   assign record_entry = head_index;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,8 +230,8 @@ module mpim_engine_checker
       write_count_q <= '0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
-        owner_t [WriteDepth-1:0] order;
-        logic [WriteCountW-1:0] count;
+        owner_t [ WriteDepth-1:0] order;
+        logic   [WriteCountW-1:0] count;
         if (ar_fire[port]) begin
           tag_owner_q[port][m_axi_arid[port][EngineTagW-1:0]] <= ar_owner[port];
           if (ar_owner[port].found) begin
@@ -313,14 +313,14 @@ module mpim_engine_checker
     first_error_sector = '0;
     for (int sector = MaxSectors - 1; sector >= 0; sector--) begin
       if (error_q[record_entry][OpB][sector]) begin
-        first_error_found = 1'b1;
+        first_error_found   = 1'b1;
         first_error_operand = OperandB;
-        first_error_sector = record_info.src_b + sector_addr_t'(sector);
+        first_error_sector  = record_info.src_b + sector_addr_t'(sector);
       end
       if (error_q[record_entry][OpA][sector]) begin
-        first_error_found = 1'b1;
+        first_error_found   = 1'b1;
         first_error_operand = OperandA;
-        first_error_sector = record_info.src_a + sector_addr_t'(sector);
+        first_error_sector  = record_info.src_a + sector_addr_t'(sector);
       end
     end
   end
@@ -355,6 +355,4 @@ endmodule
 bind mpim_top mpim_engine_checker #(
     .NumPorts  (NumPorts),
     .QueueDepth(QueueDepth)
-) u_mpim_engine_checker (
-    .*
-);
+) u_mpim_engine_checker (.*);
