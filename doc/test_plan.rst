@@ -585,7 +585,12 @@ about 25, and none of them covers a complete command.
      - Result
    * - ``reach``
      - 80
-     - @REACH@
+     - No four-sector COPY ended with its record in cycles 0 to 51 (52
+       steps in 38 minutes). Step 52 did not finish in the next 9 minutes.
+       The run used the vault slave before its write-response tracking was
+       corrected, which could hold back a write response when a W burst
+       ends before its address is taken. The depth of a complete command
+       is not yet known
    * - ``safety``
      - 64
      - No violation in cycles 0 to 15 (16 steps in 16 minutes). Step 16 did
