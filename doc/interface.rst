@@ -406,12 +406,12 @@ The following orders are free, and a test must accept either outcome:
 Forwarding
 ----------
 
-A source sector of a command R is taken from the result of an older
-command P in the operand buffer, and R issues no vault read for it, when
-all of the following hold:
+A source sector of a command R is taken from the result of an older command
+P in the operand buffer, and R issues no vault read for it, when all of the
+following hold:
 
-* The source is source A of a COPY, or source A of an integer or
-  floating-point operation. Source B is never forwarded.
+* The source is source A or a vector source B of an integer or
+  floating-point operation, or source A of a COPY.
 * When R is accepted, P is still in the command queue, has not been
   cancelled or faulted, is not data-complete, and is the only command in
   the queue with a non-zero LENGTH whose destination range overlaps R's
@@ -420,24 +420,53 @@ all of the following hold:
   host write that R must wait for overlaps R's operands.
 * P writes the whole sector, that is, the sector is not a partial last
   sector of P's destination.
-* P's result for the sector lies in the sector's own port. This holds for
-  a FILL, and for every other opcode when P's source A address and
-  destination address are equal modulo ``NumPorts * 256`` bytes (8 KiB).
-* P is not yet data-complete when R's fetch reaches the sector. A test
-  can ensure this by keeping P from becoming data-complete, for example by
-  holding one of P's write responses or the read of an older command's
-  source, which holds P's writes.
-* The buffer bank of the sector's port has more than ``SlotReserve``
-  (6) free slots when the link is checked, and fewer than six later
-  commands have already taken the same result sector. Counted per port
-  as one slot for every source sector and FILL destination sector of the
-  queued commands and two for every linked source sector, a test that
-  stays below ``SlotsPerBank - SlotReserve`` (26) slots always meets this
-  condition.
+* When R's fetch reaches the sector, P is not yet data-complete and its
+  result for the sector is still in the buffer.
+* The link is within the use limit and the link cap described below.
 
-Every other source sector whose youngest earlier writer is a queued
-command is read from the vault after that command is data-complete. R's
-result is the same either way.
+P's result may lie in any bank, and the link is made wherever it lies. A
+source sector that is refused, and every other source sector whose youngest
+earlier writer is a queued command, waits until that command is
+data-complete and is then read from the vault. R's result is the same
+either way.
+
+The bank that holds P's result for destination sector ``j`` depends on how
+P obtained it.
+
+========================================= ==================================
+Producer P                                Bank of P's result for sector ``j``
+========================================= ==================================
+FILL                                      port of destination sector ``j``
+COPY, source read from the vault          port of source sector ``j``
+COPY, source linked                       bank of the slot it linked to
+lane operation, A read from the vault     port of source A sector ``j``
+lane operation, A linked                  port of destination sector ``j``
+========================================= ==================================
+
+Each link adds one use to P's result slot. Sources A and B of one command
+that name the same sector add one use each. A link is refused when the slot
+already holds six link uses, which is the use limit. R gives every use back
+under its own identity. A lane operation gives a use back once the lanes
+have read the sector, and the lanes read operands in command order. A COPY
+gives its use back once its writes are released and it has read the
+sector. When R is cancelled or faults, its flush gives back exactly the uses
+that R still holds, so no slot stays held for R after R is data-complete.
+
+Each bank counts the slots that it holds for commands younger than the
+oldest command still allocating, together with the link uses of its own
+slots taken by such commands, whichever port the reader's sector lies on. A
+link is refused when it would raise this count in the bank that holds P's
+result above ``SlotsPerBank - SlotReserve`` (26), so links never take a
+bank's reserve. A test always meets the cap when, in every bank, it keeps
+below 26 the sum of one for every source sector read from the vault, every
+FILL destination sector, every result sector of a lane operation whose
+source A is linked, and every link use.
+
+A test can keep P short of data-complete, with its result in the buffer, by
+holding at the vault a source read of P or of an older command, because P's
+writes are then not released. Holding only P's write responses keeps P
+short of data-complete, but its result can leave the buffer once P's writes
+have read it.
 
 Model-checked ordering
 ----------------------
@@ -501,10 +530,11 @@ built link cap (more free slots than the reserve) a fresh slot requested
 right after its link always finds more free slots than the reserve, and the
 model asserts this.
 
-It leaves out FILL, scalar B, faults and flushes, host accesses, partial
-sectors, the completion ring, the use-count limit, lane operations of more
-than one sector, more than one sector of a command per bank, the sub-bank
-placement of B slots and the latencies of the RTL beyond one lanes stage.
+It leaves out FILL, scalar B, faults and flushes, links to a result in
+another bank, host accesses, partial sectors, the completion ring, the
+use-count limit, lane operations of more than one sector, more than one
+sector of a command per bank, the sub-bank placement of B slots and the
+latencies of the RTL beyond one lanes stage.
 The constants ``CapRule``, ``ProducerRule``, ``LaneLinks``, ``FreshRule``,
 ``FreshOrder``, ``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the
 rules, and ``Script`` selects a fixed set of commands.

@@ -209,6 +209,15 @@ Design review cases
    * - order model
      - A read error on a command already cancelled raises no second fault, and three commands writing one sector
      - ``cancelled_read_error``, ``same_sector_writes``
+   * - AR5
+     - Sixteen 33-sector COPYs whose sources start on port 0 fill bank 0 while the first one's sector 1 is held at the vault for 3,000 cycles. A one-sector COPY of a port-0 source follows, then eight adds whose A and B are the destinations of two producers each and seven COPYs of producer destinations, which start on ports 1 to 16, so that links reach every bank-0 slot. No producer destination may be read while held, and the queue must drain under the cycle watchdog with the model's image and records. Full size only
+     - ``reserve_links``
+   * - AR7
+     - 24 lane operations (12 at four ports) of 1 to 64 sectors, each with its A, B and destination starting on the banks of one of the last eight sectors of the previous command's operands, roles shuffled. Checked against the model, with ``MEASURE lane_clash_lanes_active`` defined as in ``target_lanes``
+     - ``lane_clash``
+   * - AR9
+     - FADD D = X + Y then FMUL E = D * D (ADD and ADD in the integer-and-move build) on congruent operands, with X's last sector held for 1,000 cycles. D must not be read from the vault at all, both sources of every E sector linking to one slot. Then twelve such pairs of 16 KiB (six of 4 KiB at four ports) run free and print ``MEASURE shared_source_lanes_active`` and the reads of D
+     - ``shared_source``
 
 Ordering at the ports
 ---------------------
@@ -229,12 +238,15 @@ test lasts long enough to be seen at the ports.
        B responses are held for 3,000 cycles, read whole by a younger COPY
        and as source B of a younger lane operation, both writing elsewhere.
        A third round holds WREADY on the one port of a single-sector
-       producer while the readers write on another port. The image and
-       records must match the model. The test reports, without asserting
-       it, how many reader sectors the vault saw read (during the hold and
-       in all), whether the readers' first writes left before the release,
-       and prints ``MEASURE forwarded_sectors``, the reader sectors that no
-       vault read served
+       producer while the readers write on another port. The producer's
+       source A is congruent with its destination, and its last source
+       sector is held for the first 300 cycles, so its result stays in the
+       buffer until both readers are fetched. No reader sector may be read
+       while held, and the linked reader sectors, counted as reader sectors
+       that no vault read served, must be at least the COPY reader's. The
+       test prints ``MEASURE forwarded_sectors`` and whether the readers'
+       first writes left before the release. The image and records must
+       match the model
      - ``forward_hold``
    * - read error after a possible forward
      - A 4 KiB COPY whose source sector 12 carries a read error, held for
@@ -310,6 +322,43 @@ test lasts long enough to be seen at the ports.
        acknowledged within 5,000 cycles), and then a COPY or a lane
        operation reads s. It must read W2's data, checked by the model
      - ``link_stale_producer``
+   * - links to results in other banks
+     - Behind a COPY producer whose held source sector stops the release for
+       1,000 cycles, a COPY result and a lane result, each in other banks
+       than the readers' sectors, are read by a lane operation as A and B,
+       by a COPY, and in a second round by a lane operation as B only.
+       Neither producer destination may be read from the vault, during the
+       hold or after it
+     - ``cross_bank_link``
+   * - read error after a source B link
+     - An add whose result lies in other banks than its readers, with a read
+       error on its source A held for 2,000 cycles while a multiply links
+       the result as B and an add links it as A and B. The producer gets
+       READ_ERROR, the readers and a later COPY are CANCELLED and write
+       nothing, and the destination is read exactly once, by a COPY
+       accepted after HALT_CLEAR
+     - ``link_b_error``
+   * - flush of a cancelled reader
+     - A COPY and an add of three sectors, whose results lie in banks 1 to
+       3, are held short of data-complete by their B responses while a
+       lane operation links both as A and B. An older COPY between them
+       faults on its held source, so the reader is cancelled while it
+       holds links in three banks. Neither destination may be read from
+       the vault. Before and after, 16 KiB adds with ENGINE_READ_TAGS at 32
+       and every vault read held for 4,000 cycles must reach exactly 32
+       engine reads on every port at four ports and 30 at full size (26
+       slots for younger commands and the oldest add's four), which shows
+       that every slot is free again. No register gives the buffer's
+       occupancy
+     - ``link_flush``
+   * - use limit
+     - Eight single-sector adds with scalar B read one COPY result as A,
+       behind an older lane operation whose source read is held for 1,000
+       cycles, so that no link use is given back while held. Six link and
+       two are refused at the use limit, so the COPY's destination is read
+       from the vault exactly twice, after the hold. Full size only, since
+       it needs ten queue entries
+     - ``link_use_limit``
    * - order of two read errors
      - Adds with read errors on both sources, at sector offsets (A, B) of
        (5, 1), (1, 1) and (2, 6), not held, on three latency ranges. The

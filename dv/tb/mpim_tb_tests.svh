@@ -847,3 +847,4 @@ endtask
 
 `include "mpim_tb_tests_link.svh"
 `include "mpim_tb_tests_lanelink.svh"
+`include "mpim_tb_tests_xlink.svh"

@@ -66,6 +66,7 @@ endfunction
 // rounds 0 and 1 hold the B responses of the producer's destination sectors, round 2 holds
 // WREADY on the one port of a single-sector producer while the readers write elsewhere.
 localparam int unsigned ForwardHoldCycles = 3000;
+localparam int unsigned ForwardLinkCycles = 300;
 
 task automatic test_forward_hold();
   int unsigned forwarded_total = 0;
@@ -75,9 +76,9 @@ task automatic test_forward_hold();
     int unsigned sectors = length / 256;
     int unsigned held_port = 1 % NumPorts;
     int unsigned free_port = (held_port + 1) % NumPorts;
-    logic [39:0] s = alloc(length);
-    logic [39:0] t = alloc(length);
     logic [39:0] d = round == 2 ? alloc_on_port(length, held_port) : alloc(length);
+    logic [39:0] s = alloc_on_port(length, int'(d[39:8] % NumPorts));
+    logic [39:0] t = alloc(length);
     logic [39:0] other = round == 2 ? alloc_on_port(length, free_port) : alloc(length);
     logic [39:0] e = round == 2 ? alloc_on_port(length, free_port) : alloc(length);
     logic [39:0] f = round == 2 ? alloc_on_port(length, free_port) : alloc(length);
@@ -98,6 +99,9 @@ task automatic test_forward_hold();
     wait_idle();
     clear_order_monitors();
 
+    // The producer's last source sector is also held for a short while, which keeps its result
+    // in the buffer until both readers have been fetched.
+    vault_hold_read_sector[s[39:8]+sectors-1] = 1'b1;
     if (round == 2) vault_hold_wready[held_port] = 1'b1;
     else hold_responses(d, sectors, 1'b1);
     if (round == 1) issue(lane_descriptor(s, t, d, length));
@@ -105,14 +109,15 @@ task automatic test_forward_hold();
     issue(copy_descriptor(d, e, length));
     issue(lane_descriptor(other, d, f, length));
     wait_host_idle();
-    repeat (ForwardHoldCycles) @(posedge clk_i);
+    repeat (ForwardLinkCycles) @(posedge clk_i);
+    vault_hold_read_sector.delete(s[39:8] + sectors - 1);
+    repeat (ForwardHoldCycles - ForwardLinkCycles) @(posedge clk_i);
     release_cycle = cycle;
     reads_held = engine_reads_of(d, sectors);
     vault_hold_wready[held_port] = 1'b0;
     hold_responses(d, sectors, 1'b0);
     wait_idle();
 
-    // reported, not asserted: the specification lets either happen
     reads_seen = engine_reads_of(d, sectors);
     forwarded = 2 * sectors > reads_seen ? 2 * sectors - reads_seen : 0;
     forwarded_total += forwarded;
@@ -125,6 +130,15 @@ task automatic test_forward_hold();
     $display("round %0d: first copy write %s the release, first lane write %s it", round,
              copy_when, lane_when);
     if (copy_write == 0 || lane_write == 0) tb_error("a reader never wrote its destination");
+
+    // The producer is short of data-complete and its result is in the readers' banks for the
+    // whole hold, so no reader sector is read while held and every copy sector links.
+    if (reads_held != 0)
+      tb_error($sformatf("round %0d: %0d reads of the producer's destination while it was held",
+                         round, reads_held));
+    if (forwarded < sectors)
+      tb_error($sformatf("round %0d: %0d reader sectors linked, expected at least %0d", round,
+                         forwarded, sectors));
   end
   $display("MEASURE forwarded_sectors %0d", forwarded_total);
 endtask
