@@ -108,6 +108,13 @@ Main path
    * - long streams
      - More commands than queue entries, random lengths and opcodes, operands congruent modulo 8 KiB
      - ``stream``, ``random_mix``, ``aligned_8k``, ``copy_ring``
+   * - lane bank clashes at command boundaries
+     - 24 lane operations (12 at four ports) of 1 to 64 sectors, each with
+       its A, B and destination starting on the banks of one of the last
+       eight sectors of the previous command's operands, roles shuffled.
+       Checked against the model, with ``MEASURE lane_clash_lanes_active``
+       defined as in ``target_lanes``
+     - ``lane_clash``
    * - floating point
      - FP opcodes on both types against C99 arithmetic, scalar B, partial sectors
      - ``fp_ops``, ``random_fp_mix``
@@ -209,15 +216,6 @@ Design review cases
    * - order model
      - A read error on a command already cancelled raises no second fault, and three commands writing one sector
      - ``cancelled_read_error``, ``same_sector_writes``
-   * - AR5
-     - Sixteen 33-sector COPYs whose sources start on port 0 fill bank 0 while the first one's sector 1 is held at the vault for 3,000 cycles. A one-sector COPY of a port-0 source follows, then eight adds whose A and B are the destinations of two producers each and seven COPYs of producer destinations, which start on ports 1 to 16, so that links reach every bank-0 slot. No producer destination may be read while held, and the queue must drain under the cycle watchdog with the model's image and records. Full size only
-     - ``reserve_links``
-   * - AR7
-     - 24 lane operations (12 at four ports) of 1 to 64 sectors, each with its A, B and destination starting on the banks of one of the last eight sectors of the previous command's operands, roles shuffled. Checked against the model, with ``MEASURE lane_clash_lanes_active`` defined as in ``target_lanes``
-     - ``lane_clash``
-   * - AR9
-     - FADD D = X + Y then FMUL E = D * D (ADD and ADD in the integer-and-move build) on congruent operands, with X's last sector held for 1,000 cycles. D must not be read from the vault at all, both sources of every E sector linking to one slot. Then twelve such pairs of 16 KiB (six of 4 KiB at four ports) run free and print ``MEASURE shared_source_lanes_active`` and the reads of D
-     - ``shared_source``
 
 Ordering at the ports
 ---------------------
@@ -322,6 +320,24 @@ test lasts long enough to be seen at the ports.
        acknowledged within 5,000 cycles), and then a COPY or a lane
        operation reads s. It must read W2's data, checked by the model
      - ``link_stale_producer``
+   * - links against the oldest command's reserve
+     - Sixteen 33-sector COPYs whose sources start on port 0 fill bank 0
+       while the first one's sector 1 is held at the vault for 3,000 cycles.
+       A one-sector COPY of a port-0 source follows, then eight adds whose A
+       and B are the destinations of two producers each and seven COPYs of
+       producer destinations, which start on ports 1 to 16, so that links
+       reach every bank-0 slot. No producer destination may be read while
+       held, and the queue must drain under the cycle watchdog with the
+       model's image and records. Full size only
+     - ``reserve_links``
+   * - both sources on one result
+     - FADD D = X + Y then FMUL E = D * D (ADD and ADD in the
+       integer-and-move build) on congruent operands, with X's last sector
+       held for 1,000 cycles. D must not be read from the vault at all, both sources of
+       every E sector linking to one slot. Then twelve such pairs of 16 KiB
+       (six of 4 KiB at four ports) run free and print ``MEASURE
+       shared_source_lanes_active`` and the reads of D
+     - ``shared_source``
    * - links to results in other banks
      - Behind a COPY producer whose held source sector stops the release for
        1,000 cycles, a COPY result and a lane result, each in other banks

@@ -61,7 +61,7 @@ task automatic lanes_report(string name, logic [39:0] first_a, logic [39:0] firs
            lane_sectors, start, last_sector_write_beat);
 endtask
 
-// AR7: each command's first sectors of A, B and D start on the banks of one of the last eight
+// each command's first sectors of A, B and D start on the banks of one of the last eight
 // sectors of the previous command's operands, with the roles shuffled
 task automatic test_lane_clash();
   int unsigned commands = NumPorts >= 16 ? 24 : 12;
@@ -118,7 +118,7 @@ task automatic test_lane_clash();
   lanes_report("lane_clash_lanes_active", first_a, first_b, lane_sectors);
 endtask
 
-// AR9: e = d * d with d the result of the command ahead of it, first held, then as a stream
+// e = d * d with d the result of the command ahead of it, first held, then as a stream
 task automatic test_shared_source();
   int unsigned sectors = NumPorts >= 16 ? 64 : 4 * NumPorts;
   int unsigned length = 256 * sectors;
@@ -326,10 +326,10 @@ task automatic test_link_flush();
   logic [39:0] z;
   logic [39:0] w;
   logic [39:0] e;
-  port_counts_t before;
-  port_counts_t after;
+  port_counts_t peak_before;
+  port_counts_t peak_after;
   setup();
-  slot_capacity("before the flush", before);
+  slot_capacity("before the flush", peak_before);
 
   s1 = lane_link_operand(length, 1'b1, 1 % NumPorts);
   d1 = lane_link_operand(length, 1'b0);
@@ -370,11 +370,15 @@ task automatic test_link_flush();
   check_records();
   check_image();
 
-  slot_capacity("after the flush", after);
-  foreach (after[port])
-  if (after[port] != before[port])
-    tb_error($sformatf("port %0d held %0d engine reads at most after the flush, %0d before", port,
-                       after[port], before[port]));
+  slot_capacity("after the flush", peak_after);
+  foreach (peak_after[port])
+    if (peak_after[port] != peak_before[port])
+      tb_error($sformatf(
+               "port %0d held %0d engine reads at most after the flush, %0d before",
+               port,
+               peak_after[port],
+               peak_before[port]
+               ));
 endtask
 
 // Eight lane readers link source A to one sector d behind an older lane operation whose source
@@ -417,7 +421,7 @@ task automatic test_link_use_limit();
   void'(expect_reads("after the hold", "d", d, 1, readers - LinkUseLimit));
 endtask
 
-// AR5 at full size: sixteen 33-sector copies fill bank 0 (sectors 0 and 32 of each source), a
+// full size only: sixteen 33-sector copies fill bank 0 (sectors 0 and 32 of each source), a
 // one-sector copy of a port-0 source then waits for a bank-0 slot, and eight lane readers
 // (A and B on two producers each) and seven copies link to the producers' destinations, which
 // start on ports 1 to 16. The first producer's sector 1 is held, which stops the release.
