@@ -363,8 +363,9 @@ test lasts long enough to be seen at the ports.
        the vault. Before and after, 16 KiB adds with ENGINE_READ_TAGS at 32
        and every vault read held for 4,000 cycles must reach exactly 32
        engine reads on every port at four ports and 30 at full size (26
-       slots for younger commands and the oldest add's four), which shows
-       that every slot is free again. No register gives the buffer's
+       slots for younger commands and the oldest add's four), and after the
+       flush every port must reach the same figure as before it, which
+       shows that every slot is free again. No register gives the buffer's
        occupancy
      - ``link_flush``
    * - use limit
