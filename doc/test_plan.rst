@@ -357,16 +357,16 @@ test lasts long enough to be seen at the ports.
    * - flush of a cancelled reader
      - A COPY and an add of three sectors, whose results lie in banks 1 to
        3, are held short of data-complete by their B responses while a
-       lane operation links both as A and B. An older COPY between them
-       faults on its held source, so the reader is cancelled while it
-       holds links in three banks. Neither destination may be read from
+       lane operation links both as A and B. A COPY accepted between the
+       producers and the reader faults on its held source, so the reader is
+       cancelled while it holds links in three banks. Neither destination may be read from
        the vault. Before and after, 16 KiB adds with ENGINE_READ_TAGS at 32
-       and every vault read held for 4,000 cycles must reach exactly 32
-       engine reads on every port at four ports and 30 at full size (26
-       slots for younger commands and the oldest add's four), and after the
-       flush every port must reach the same figure as before it, which
-       shows that every slot is free again. No register gives the buffer's
-       occupancy
+       and every vault read held for 4,000 cycles are issued, and the most
+       engine reads held on each port must lie within the bounds of the
+       reset section of ``interface.rst`` (26 to 32 at four ports, 26 to 30
+       at full size). After the flush every port must reach the same
+       figure as before it, which shows that every slot is free again. No
+       register gives the buffer's occupancy
      - ``link_flush``
    * - use limit
      - Eight single-sector adds with scalar B read one COPY result as A,

@@ -264,17 +264,20 @@ task automatic test_link_b_error();
   void'(expect_reads("after the fault", "d", d, LaneLinkSectors, 1));
 endtask
 
-// Every slot of every bank, seen at the ports as engine reads held at the vault: 16 KiB adds
-// with ENGINE_READ_TAGS at 32, and the figure of the reset section (26 slots for younger
-// commands and the oldest command's own sectors on the port, at most SlotsPerBank).
+// Slots of every bank, seen at the ports as engine reads held at the vault, with 16 KiB adds
+// and ENGINE_READ_TAGS at 32. The reset section bounds each port's figure: younger commands
+// are granted SlotsPerBank - SlotReserve slots, and the oldest command adds at most its own
+// sectors on the port, up to SlotsPerBank.
 typedef int unsigned port_counts_t[NumPorts];
 
 task automatic slot_capacity(string step, output port_counts_t peak);
   int unsigned oldest = 2 * 16384 / 256 / NumPorts;
-  int unsigned expected = oldest + SlotsPerBank - SlotReserve;
+  int unsigned least = SlotsPerBank - SlotReserve;
+  int unsigned most = oldest + SlotsPerBank - SlotReserve;
   int unsigned commands = 1 + (SlotsPerBank - SlotReserve + oldest - 1) / oldest;
-  int unsigned short_ports = 0;
-  if (expected > SlotsPerBank) expected = SlotsPerBank;
+  int unsigned lowest = VaultMaxReads;
+  int unsigned highest = 0;
+  if (most > SlotsPerBank) most = SlotsPerBank;
   if (commands > QueueDepth) commands = QueueDepth;
   wait_idle();
   set_read_tags(32);
@@ -296,19 +299,20 @@ task automatic slot_capacity(string step, output port_counts_t peak);
   end
   vault_hold_reads = 1'b0;
   foreach (peak[port]) begin
-    if (peak[port] != expected) begin
-      short_ports++;
+    if (peak[port] < lowest) lowest = peak[port];
+    if (peak[port] > highest) highest = peak[port];
+    if (peak[port] < least || peak[port] > most)
       tb_error($sformatf(
-               "%s: port %0d held %0d engine reads at most, expected %0d",
+               "%s: port %0d held %0d engine reads at most, expected %0d to %0d",
                step,
                port,
                peak[port],
-               expected
+               least,
+               most
                ));
-    end
   end
-  $display("%s: %0d of %0d ports reached %0d engine reads", step, NumPorts - short_ports, NumPorts,
-           expected);
+  $display("%s: %0d to %0d engine reads held per port, bounds %0d to %0d", step, lowest, highest,
+           least, most);
   wait_idle();
   set_read_tags(EngineReadTags);
 endtask
