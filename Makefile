@@ -167,3 +167,4 @@ synth-%:
 	bash syn/run.sh $*
 
 include dv/formal/formal.mk
+include syn/pnr.mk
