@@ -26,6 +26,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
+# hold repair without the flow's cap on buffers
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(MPIM_ROOT)/syn/pnr_cts.tcl
 

@@ -86,7 +86,10 @@ yosys -q -l "$out/flatten.log" -p "
   flatten
   rename mpim_intmove mpim_intmove_gates
   opt_clean
-  write_verilog -noattr $out/mpim_intmove_gates.v"
+  write_verilog -noattr $out/mpim_intmove_gates.v" || {
+  echo "FAIL: yosys could not flatten the netlist, see $out/flatten.log"
+  exit 1
+}
 {
   sed -n '/^module mpim_intmove/,/^);/p' rtl/mpim_intmove.sv
   printf '\n  mpim_intmove_gates gates (.*);\n\nendmodule\n'
@@ -107,7 +110,7 @@ verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-initial unique -
 }
 
 log=$out/${test}_$seed.log
-"$out/verilator/Vmpim_tb" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+timeout "${TEST_TIMEOUT:-7200}" "$out/verilator/Vmpim_tb" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
   +verilator+rand+reset+2 "${plusargs[@]}" > "$log" 2>&1 || true
 result=$(grep -m1 -E '^(PASS|FAIL) ' "$log" || echo "FAIL no result, see $log")
 echo "gate-level $test seed $seed ${plusargs[*]}: $result"

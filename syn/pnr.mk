@@ -6,25 +6,28 @@ PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
 PNR_VARIANT := $(if $(strip $(PARAMS)),$(subst =,,$(subst $(PNR_SPACE),_,$(strip $(PARAMS)))),base)
 PNR_WORK := $(CURDIR)/$(BUILD_DIR)/pnr/$(UNIT)
 PNR_LOG_DIR := $(PNR_WORK)/logs/asap7/$(UNIT)/$(PNR_VARIANT)
+PNR_SIGNOFF := $(PNR_WORK)/reports/asap7/$(UNIT)/$(PNR_VARIANT)/mpim_signoff.txt
 PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) FLOW_VARIANT=$(PNR_VARIANT) \
   NUM_CORES=$(PNR_JOBS) MPIM_ROOT=$(CURDIR) MPIM_UNIT=$(UNIT) \
   MPIM_TOP_PARAMS="$(subst =, ,$(PARAMS))"
 
-.PHONY: pnr pnr-check pnr-usage
+.PHONY: pnr pnr-check pnr-args
 
-pnr-usage:
+pnr-args:
 	@test -n "$(UNIT)" || { echo "usage: make pnr UNIT=<module> [PARAMS=\"Name=value ...\"]"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "set FLOW_HOME to the OpenROAD flow directory"; exit 1; }
 
-pnr: pnr-usage
+pnr: pnr-args
 	@mkdir -p $(PNR_LOG_DIR)
-	/usr/bin/time -f "%e s, %M kB" -o $(PNR_LOG_DIR)/usage.txt \
-	  $(PNR_FLOW) finish > $(PNR_LOG_DIR)/flow.log 2>&1
+	$(PNR_FLOW) finish > $(PNR_LOG_DIR)/flow.log 2>&1
 	$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) PARAMS="$(PARAMS)"
 
-# slack per corner and unrouted nets from the final database, then the limits
-pnr-check: pnr-usage
+# slack per corner and unrouted nets from the final database, then the
+# limits; the flow's run target passes on an openroad error, so the report
+# of an earlier run is removed first
+pnr-check: pnr-args
+	rm -f $(PNR_SIGNOFF)
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=mpim_signoff > /dev/null
 	bash syn/pnr_check.sh $(PNR_WORK) $(UNIT) $(PNR_VARIANT)
 
