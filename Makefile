@@ -172,3 +172,4 @@ synth-%:
 	bash syn/run.sh $*
 
 include dv/formal/formal.mk
+include syn/pnr.mk
