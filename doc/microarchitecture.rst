@@ -153,47 +153,39 @@ request is granted only while more than ``SlotReserve`` slots are free. A
 granted slot moves to FILLING with a use count of one and records
 ``(cmd, operand, round)`` in the bank's slot map.
 
-Access ports. A bank has one fill, one result-write, one lane A, one lane
-B and one writeback-read port, and a sub-bank grants one access per cycle
-in the order writeback read, result write, A read, B read, fill. The
-writeback port is reserved one cycle ahead. Each cycle the bank picks,
+Access ports. A bank has one fill port and one writeback-read port, and
+takes the lane requests of all eight slices. Lane requests are never
+refused. The lanes place them so that no two name one sub-bank in one
+cycle (see Lanes), and the buffer registers them on their way in, decoded
+per bank. Lane reader ``k`` (slice ``k``'s A read) and reader
+``NumLaneSlices + k`` (its B read) always read beat ``k``, and writer ``k``
+writes beat ``k``, so every lane request names a fixed sub-bank of its
+bank: ``k mod 4`` for an A read or a result write and ``(k + 2) mod 4`` for
+a B read. In the cycle after it leaves the lanes, a lane request holds its
+sub-bank. The fill takes its sub-bank when no lane request has it.
+
+The writeback port is reserved one cycle ahead. Each cycle the bank picks,
 round-robin, one of the writeback requesters that name it and registers
 that requester together with the sub-bank its read will name in the next
 cycle, which is the sub-bank of its current beat, or of the following beat
-when it is granted in the same cycle. In the next cycle that sub-bank
-belongs to the writeback, and the lane ports and the fill give way to it
-whether or not the read arrives. The read is granted when its requester
-still names the reserved sub-bank. A request that was withdrawn or names
-another sub-bank is not granted, and the sub-bank idles for that cycle.
-The writeback ready therefore depends only on the request and on
-registered state. The writeback can come first because a reservation holds
-one sub-bank for one cycle and a streaming read moves to the next sub-bank
-every cycle, so a lane access loses single cycles, which the lanes'
-read-ahead absorbs.
-
-A lane read gives way to every sub-bank named by a result-write request of
-its bank in the same cycle, and a B read also to every sub-bank named by an
-A read request, whether or not that request is picked by its own port. The
-test then runs beside the port arbiters rather than after them, which
-keeps the grant one gate behind the pick, at the cost of a rare lost read
-cycle when two slices of one kind name the bank. Fills give way to the
-sub-banks of the granted lane accesses and of the writeback reservation
-(review row AR1). The lane ports choose round-robin among the eight slices
-that name the bank, and each lane reader chooses among the 32 banks'
-registered outputs of its kind.
+when it is granted in the same cycle. In the next cycle the read is
+granted when its requester still names that sub-bank and neither a lane
+request nor the fill takes it. Lane requests and the fill head are
+registered, so the writeback ready depends only on the request and on
+registered state. A refused writeback read is reserved again, and because
+lane accesses to one sector move one sub-bank per cycle it loses single
+cycles (review rows AR1 and AR7).
 
 ============================ ==================================================
 Request                      Ready
 ============================ ==================================================
-lane read, result write      same cycle, when the bank port picks it, no
-                             higher-priority lane request of the bank names
-                             its sub-bank and the writeback has not reserved
-                             it
+lane read, result write      none, never refused
 writeback read               same cycle, only for the requester reserved in
                              the previous cycle (round-robin among the
-                             requesters valid then), and only when its beat
-                             lies in the sub-bank registered with the
-                             reservation
+                             requesters valid then), only when its beat lies
+                             in the sub-bank registered with the reservation,
+                             and only when no lane request or fill takes that
+                             sub-bank
 writeback lookup             same cycle, only for the requester reserved in
                              the previous cycle
 lane lookup                  always
@@ -201,17 +193,24 @@ fill                         from registered state, while the bank's
                              four-beat fill buffer has room
 ============================ ==================================================
 
+Each bank keeps the data of the last lane read of each sub-bank in a
+register, and lane reader ``k`` chooses among the 32 banks' registers of its
+own sub-bank, so no reader selects among the 128 sub-banks. The writeback
+data of a bank has a register of its own.
+
 A fill beat that is not taken stays valid and unchanged. Taken beats are
 written in order as soon as no lane access holds their sub-bank. The fill
 with ``last`` moves the slot to SOURCE_VALID, or to RESULT_READY when it
-was allocated with ``ready_on_fill``. Read data returns ``BufReadLatency``
-(4) cycles after the grant, in request order per requester, and lookups
+was allocated with ``ready_on_fill``. Writeback read data returns
+``BufReadLatency`` (4) cycles after the grant, in request order per
+requester. Lane read data returns ``LaneReadLatency`` (5) cycles after the
+request, which is the request register and a buffer read. Lookups
 answer ``LookupLatency`` (2) cycles after the grant with ``hit``, the slot
 and its state. A lookup of an entry that is not yet allocated answers with
 ``hit`` low, and the requester asks again later. A read with
 ``release_use`` set ends that requester's use of the slot, and a slot whose
 use count reaches zero is freed and its map entry cleared. Lane result
-writes are granted like reads, and ``lanes_opbuf_result_ready`` moves a slot
+writes change only the data, and ``lanes_opbuf_result_ready`` moves a slot
 from SOURCE_VALID to RESULT_READY after all eight result beats of its
 sector were written.
 
@@ -221,29 +220,71 @@ map entries. Buffered fill beats of those slots are dropped without a RAM
 write. A lookup granted in the flush cycle already misses, and flushed or
 released slots are free for allocation three cycles later.
 
-The congruent stream is free of sub-bank conflicts when the cycles from a
-slice's operand read grant to its result write grant are odd, or lie
-between 8 and 24 modulo 32. The lanes take about 16.
+When A, B and the destination are congruent modulo 8 KiB, a stream needs
+no bubble. The A and B reads of one beat lie two sub-banks apart, and a
+result write reaches its bank 15 cycles after the read of its beat, long
+before the same bank is read again 32 sectors later.
 
 Lanes
 -----
 
 ``mpim_lanes`` walks the lane commands in order and their sectors in index
-order, one sector per cycle at best. For each sector it looks up the A
-slot (and the B slot for vector B) and waits until both answer
-``read_ready``, which for a slot of its own means SOURCE_VALID.
-The lookup walker reduces each entry to the 12 bits it needs (wanted, last
-sector, bank base) before its selection. It then hands the sector to slice
-0, and slice ``k`` handles beat ``k`` one cycle after slice ``k - 1``. Each
-slice reads its A and B beats from the answer's ``read_slot`` into a
-read-ahead FIFO of ``BufReadLatency + 2`` beats, computes, and writes the
-result beat back into the A slot at the same beat. Lane read requester ``k`` is slice
-``k``'s A read and requester ``NumLaneSlices + k`` its B read. The B read of
-the last beat carries ``release_use``. When all eight result beats of a
-sector are written, the lanes raise ``lanes_opbuf_result_ready``. Every
-operation has the same latency, so results leave in order.
-``lanes_seq_flags`` carries the sticky floating-point flags of a command
-once, after its last sector.
+order, one sector per cycle. For each sector it looks up the A slot (and
+the B slot for vector B) and waits until both answer ``read_ready``, which
+for a slot of its own means SOURCE_VALID. The lookup walker reduces each
+entry to the 12 bits it needs (wanted, last sector, bank base) before its
+selection. The issue stage then hands the sector to slice 0, and slice
+``k`` handles beat ``k`` one cycle after slice ``k - 1``.
+
+After issue the timing is fixed and nothing stalls. Slice ``k`` requests
+beat ``k`` of the A and B slots ``k`` cycles after issue, starts on the
+data ``LaneReadLatency`` cycles later as it arrives, and presents the
+result beat for the A slot ``LaneLatency`` (10) cycles after that. Lane
+read requester ``k`` is slice ``k``'s A read and requester
+``NumLaneSlices + k`` its B read. The B read of the last beat carries
+``release_use``. Every operation has the same latency, so results leave in
+order. Reads and result writes reach their sub-banks two cycles after they
+leave the lanes, so a result write follows the read of its beat by
+``WriteDistance`` = ``LaneReadLatency + LaneLatency`` = 15 cycles.
+
+Issue check. The issue stage keeps the A bank, the B bank and whether a B
+read was made for each sector issued in the last 21 cycles, and inserts a
+bubble while the next sector would meet one of them on a sub-bank. With
+the fixed slice timing and the beat mapping of the buffer, a sector issued
+``j`` cycles after another can meet it on one sub-bank of a shared bank
+only at these distances:
+
+============================== =========================== ================
+Access of the next sector      Access of the earlier one   ``j``
+============================== =========================== ================
+A read                         A read                      4
+B read                         B read                      4
+A read                         B read                      2, 6
+B read                         A read                      2, 6
+A read                         result write                11, 15, 19
+B read                         result write                9, 13, 17, 21
+============================== =========================== ================
+
+A result write goes to the A slot's bank, so two result writes meet
+exactly when the two A reads do. The result write of the next sector
+comes at least ``WriteDistance`` cycles after its own reads, when every
+read of an earlier sector has ended. Within a command consecutive sectors
+lie in consecutive banks, so bubbles occur only at command boundaries
+(review row AR7).
+
+Shared slot. When source A and source B name the same slot of one bank,
+the sector has no B reads. Slice ``k`` reads beat ``k`` once through its A
+read and feeds it to both operands, and the A read of the last beat
+carries ``release_use`` (review row AR9). The fetch links only source A
+and gives source B a slot of its own, so the case arises only once source
+B links are built.
+
+Completion. A sector leaves the completion queue two cycles after slice
+7's write request, when that write has reached the RAM, and the lanes then
+raise ``lanes_opbuf_result_ready``. The sticky floating-point flags of a
+sector are gathered along the slices as their writes pass.
+``lanes_seq_flags`` carries the flags of a command once, after its last
+sector.
 
 The lanes skip entries with ``run`` low and start no new sector of an
 entry whose ``run`` falls. ``lanes_seq_done_ptr`` is the oldest of the

@@ -20,15 +20,14 @@ module mpim_lanes
   input  logic             [1:0] opbuf_lanes_lookup_rsp_valid_i,
   input  slot_lookup_rsp_t [1:0] opbuf_lanes_lookup_rsp_i,
 
+  // reads and writes are placed without clashes and never refused
   output logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_o,
   output buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_o,
-  input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_ready_i,
   input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_i,
   input  beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_i,
 
   output logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_o,
   output buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_o,
-  input  logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_i,
 
   output logic      lanes_opbuf_result_ready_valid_o,
   output slot_ref_t lanes_opbuf_result_ready_o,
@@ -46,15 +45,14 @@ module mpim_lanes
   output cmd_ptr_t lanes_seq_done_ptr_o
 );
 
-  localparam int unsigned OpQueueDepth = 16;
-  // operand reads in flight plus the beat being consumed and one of slack
-  localparam int unsigned ReadAheadDepth = BufReadLatency + 2;
   localparam int unsigned LaneLatency = 10;
-  localparam int unsigned ResultDepth = LaneLatency + 2;
+  localparam int unsigned WriteDistance = LaneReadLatency + LaneLatency;
+  localparam int unsigned SkewDepth = NumLaneSlices + LaneReadLatency;
+  localparam int unsigned LastSlice = NumLaneSlices - 1;
+  // a sector leaves two cycles after its last write request, when that write reaches the ram
+  localparam int unsigned DoneStages = 2;
   localparam int unsigned FoundDepth = 8;
   localparam int unsigned CompleteDepth = 32;
-  localparam int unsigned ReleaseSlice = NumLaneSlices - 1;
-  localparam int unsigned AheadCntW = $clog2(OpQueueDepth + 1);
 
   localparam int unsigned PtrW = $clog2(QueueDepth) + 1;
   localparam int unsigned DoneDelay = LookupLatency;
@@ -113,13 +111,13 @@ module mpim_lanes
   end
 
   // dispatcher
-  logic [NumLaneSlices-1:0] slice_dispatch_pop;
   logic complete_pop;
   logic dispatch_valid;
   opcode_e dispatch_opcode;
   etype_e dispatch_etype;
   cond_e dispatch_cond;
   logic dispatch_b_vector;
+  logic dispatch_shared;
   logic [63:0] dispatch_scalar;
   slot_ref_t dispatch_a_ref;
   slot_ref_t dispatch_b_ref;
@@ -133,8 +131,7 @@ module mpim_lanes
   mpim_lanes_dispatch #(
     .QueueDepth(QueueDepth),
     .FpEnable(FpEnable),
-    .OpQueueDepth(OpQueueDepth),
-    .CompleteDepth(CompleteDepth)
+    .WriteDistance(WriteDistance)
   ) u_dispatch (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -148,13 +145,12 @@ module mpim_lanes
     .dispatch_lookup_b_pop_o(dispatch_lookup_pop[1]),
     .dispatch_lookup_flush_o(dispatch_lookup_flush),
     .dispatch_lookup_flush_ptr_o(dispatch_lookup_flush_ptr),
-    .slice_dispatch_pop_i(slice_dispatch_pop),
-    .complete_dispatch_pop_i(complete_pop),
     .dispatch_slice_valid_o(dispatch_valid),
     .dispatch_slice_opcode_o(dispatch_opcode),
     .dispatch_slice_etype_o(dispatch_etype),
     .dispatch_slice_cond_o(dispatch_cond),
     .dispatch_slice_b_vector_o(dispatch_b_vector),
+    .dispatch_slice_shared_o(dispatch_shared),
     .dispatch_slice_scalar_o(dispatch_scalar),
     .dispatch_slice_a_ref_o(dispatch_a_ref),
     .dispatch_slice_b_ref_o(dispatch_b_ref),
@@ -167,51 +163,57 @@ module mpim_lanes
     .dispatch_walk_ptr_o(dispatch_walk_ptr)
   );
 
-  // skew chain, slice k sees a sector k cycles after slice 0
-  logic [NumLaneSlices-1:0] skew_valid_q;
-  opcode_e [NumLaneSlices-1:0] skew_opcode_q;
-  etype_e [NumLaneSlices-1:0] skew_etype_q;
-  cond_e [NumLaneSlices-1:0] skew_cond_q;
-  logic [NumLaneSlices-1:0] skew_b_vector_q;
-  logic [NumLaneSlices-1:0][63:0] skew_scalar_q;
-  slot_ref_t [NumLaneSlices-1:0] skew_a_ref_q;
-  slot_ref_t [NumLaneSlices-1:0] skew_b_ref_q;
+  // Skew chain. Slice k reads its beats of a sector at position k and
+  // starts on them at position k + LaneReadLatency, when the data arrives.
+  logic [SkewDepth-1:0] skew_valid_q;
+  opcode_e [SkewDepth-1:0] skew_opcode_q;
+  etype_e [SkewDepth-1:0] skew_etype_q;
+  cond_e [SkewDepth-1:0] skew_cond_q;
+  logic [SkewDepth-1:0] skew_b_vector_q;
+  logic [SkewDepth-1:0] skew_shared_q;
+  logic [SkewDepth-1:0][63:0] skew_scalar_q;
+  slot_ref_t [SkewDepth-1:0] skew_a_ref_q;
+  slot_ref_t [SkewDepth-1:0] skew_b_ref_q;
 
+  // the scalar enters the chain already repeated to 64 bits, so no type select sits between the
+  // chain and the fma operand inputs
   always_comb begin
     skew_valid_q[0] = dispatch_valid;
     skew_opcode_q[0] = dispatch_opcode;
     skew_etype_q[0] = dispatch_etype;
     skew_cond_q[0] = dispatch_cond;
     skew_b_vector_q[0] = dispatch_b_vector;
-    skew_scalar_q[0] = dispatch_scalar;
+    skew_shared_q[0] = dispatch_shared;
+    skew_scalar_q[0] = type_is_wide(dispatch_etype) ? dispatch_scalar : {2{dispatch_scalar[31:0]}};
     skew_a_ref_q[0] = dispatch_a_ref;
     skew_b_ref_q[0] = dispatch_b_ref;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skew_valid_q[NumLaneSlices-1:1] <= '0;
+      skew_valid_q[SkewDepth-1:1] <= '0;
     end else begin
-      skew_valid_q[NumLaneSlices-1:1] <= skew_valid_q[NumLaneSlices-2:0];
+      skew_valid_q[SkewDepth-1:1] <= skew_valid_q[SkewDepth-2:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned slice = 1; slice < NumLaneSlices; slice++) begin
-      if (skew_valid_q[slice-1]) begin
-        skew_opcode_q[slice] <= skew_opcode_q[slice-1];
-        skew_etype_q[slice] <= skew_etype_q[slice-1];
-        skew_cond_q[slice] <= skew_cond_q[slice-1];
-        skew_b_vector_q[slice] <= skew_b_vector_q[slice-1];
-        skew_scalar_q[slice] <= skew_scalar_q[slice-1];
-        skew_a_ref_q[slice] <= skew_a_ref_q[slice-1];
-        skew_b_ref_q[slice] <= skew_b_ref_q[slice-1];
+    for (int unsigned stage = 1; stage < SkewDepth; stage++) begin
+      if (skew_valid_q[stage-1]) begin
+        skew_opcode_q[stage] <= skew_opcode_q[stage-1];
+        skew_etype_q[stage] <= skew_etype_q[stage-1];
+        skew_cond_q[stage] <= skew_cond_q[stage-1];
+        skew_b_vector_q[stage] <= skew_b_vector_q[stage-1];
+        skew_shared_q[stage] <= skew_shared_q[stage-1];
+        skew_scalar_q[stage] <= skew_scalar_q[stage-1];
+        skew_a_ref_q[stage] <= skew_a_ref_q[stage-1];
+        skew_b_ref_q[stage] <= skew_b_ref_q[stage-1];
       end
     end
   end
 
   // sector bytes within the length, used by the fp lanes only
-  logic [NumLaneSlices-1:0][SectorOffW:0] skew_bytes_q;
+  logic [SkewDepth-1:0][SectorOffW:0] skew_bytes_q;
 
   if (FpEnable) begin : g_skew_bytes
     always_comb begin
@@ -219,9 +221,9 @@ module mpim_lanes
     end
 
     always_ff @(posedge clk_i) begin
-      for (int unsigned slice = 1; slice < NumLaneSlices; slice++) begin
-        if (skew_valid_q[slice-1]) begin
-          skew_bytes_q[slice] <= skew_bytes_q[slice-1];
+      for (int unsigned stage = 1; stage < SkewDepth; stage++) begin
+        if (skew_valid_q[stage-1]) begin
+          skew_bytes_q[stage] <= skew_bytes_q[stage-1];
         end
       end
     end
@@ -235,99 +237,86 @@ module mpim_lanes
     assign skew_bytes_q = '0;
   end
 
-  // every slice reads its own beat of the b slot and the last slice carries release_use, so its
-  // b read is held until each other slice has been granted the b read of that sector, which keeps
-  // the release last even when refused grants break the skew order
-  logic [NumLaneSlices-1:0] b_grant;
-  logic [ReleaseSlice-1:0][AheadCntW-1:0] b_ahead_q;
-  logic [ReleaseSlice-1:0] b_ahead;
-  logic [NumLaneSlices-1:0] release_b_enable;
-
-  always_comb begin
-    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      b_grant[slice] = lanes_opbuf_rd_valid_o[NumLaneSlices+slice] &&
-          opbuf_lanes_rd_ready_i[NumLaneSlices+slice];
-    end
-    for (int unsigned slice = 0; slice < ReleaseSlice; slice++) begin
-      b_ahead[slice] = (b_ahead_q[slice] != '0);
-    end
-    release_b_enable = '1;
-    release_b_enable[ReleaseSlice] = &b_ahead;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_ahead_q <= '0;
-    end else begin
-      for (int unsigned slice = 0; slice < ReleaseSlice; slice++) begin
-        if (b_grant[slice] != b_grant[ReleaseSlice]) begin
-          b_ahead_q[slice] <= b_grant[slice] ? b_ahead_q[slice] + 1'b1 : b_ahead_q[slice] - 1'b1;
-        end
-      end
-    end
-  end
-
   // slices
-  logic [NumLaneSlices-1:0] wr_grant;
   fp_flags_t [NumLaneSlices-1:0] wr_flags;
-  logic [NumLaneSlices-1:0] slice_active;
 
   for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice
+    localparam int unsigned Start = slice + LaneReadLatency;
+
     mpim_lanes_slice #(
       .Slice(slice),
       .FpEnable(FpEnable),
-      .OpQueueDepth(OpQueueDepth),
-      .ReadAheadDepth(ReadAheadDepth),
-      .LaneLatency(LaneLatency),
-      .ResultDepth(ResultDepth)
+      .LaneLatency(LaneLatency)
     ) u_slice (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .skew_slice_valid_i(skew_valid_q[slice]),
-      .skew_slice_opcode_i(skew_opcode_q[slice]),
-      .skew_slice_etype_i(skew_etype_q[slice]),
-      .skew_slice_cond_i(skew_cond_q[slice]),
-      .skew_slice_b_vector_i(skew_b_vector_q[slice]),
-      .skew_slice_scalar_i(skew_scalar_q[slice]),
-      .skew_slice_a_ref_i(skew_a_ref_q[slice]),
-      .skew_slice_b_ref_i(skew_b_ref_q[slice]),
-      .skew_slice_bytes_i(skew_bytes_q[slice]),
-      .slice_dispatch_pop_o(slice_dispatch_pop[slice]),
-      .release_slice_b_enable_i(release_b_enable[slice]),
+      .read_valid_i(skew_valid_q[slice]),
+      .read_a_ref_i(skew_a_ref_q[slice]),
+      .read_b_ref_i(skew_b_ref_q[slice]),
+      .read_b_vector_i(skew_b_vector_q[slice]),
+      .read_shared_i(skew_shared_q[slice]),
+      .start_valid_i(skew_valid_q[Start]),
+      .start_opcode_i(skew_opcode_q[Start]),
+      .start_etype_i(skew_etype_q[Start]),
+      .start_cond_i(skew_cond_q[Start]),
+      .start_b_vector_i(skew_b_vector_q[Start]),
+      .start_shared_i(skew_shared_q[Start]),
+      .start_scalar_i(skew_scalar_q[Start]),
+      .start_a_ref_i(skew_a_ref_q[Start]),
+      .start_bytes_i(skew_bytes_q[Start]),
       .slice_opbuf_a_rd_valid_o(lanes_opbuf_rd_valid_o[slice]),
       .slice_opbuf_a_rd_o(lanes_opbuf_rd_o[slice]),
-      .opbuf_slice_a_rd_ready_i(opbuf_lanes_rd_ready_i[slice]),
-      .opbuf_slice_a_data_valid_i(opbuf_lanes_rd_valid_i[slice]),
       .opbuf_slice_a_data_i(opbuf_lanes_rd_data_i[slice]),
       .slice_opbuf_b_rd_valid_o(lanes_opbuf_rd_valid_o[NumLaneSlices+slice]),
       .slice_opbuf_b_rd_o(lanes_opbuf_rd_o[NumLaneSlices+slice]),
-      .opbuf_slice_b_rd_ready_i(opbuf_lanes_rd_ready_i[NumLaneSlices+slice]),
-      .opbuf_slice_b_data_valid_i(opbuf_lanes_rd_valid_i[NumLaneSlices+slice]),
       .opbuf_slice_b_data_i(opbuf_lanes_rd_data_i[NumLaneSlices+slice]),
       .slice_opbuf_wr_valid_o(lanes_opbuf_wr_valid_o[slice]),
       .slice_opbuf_wr_o(lanes_opbuf_wr_o[slice]),
-      .slice_opbuf_wr_flags_o(wr_flags[slice]),
-      .opbuf_slice_wr_ready_i(opbuf_lanes_wr_ready_i[slice]),
-      .slice_regs_active_o(slice_active[slice])
+      .slice_opbuf_wr_flags_o(wr_flags[slice])
     );
-
-    assign wr_grant[slice] = lanes_opbuf_wr_valid_o[slice] && opbuf_lanes_wr_ready_i[slice];
   end
 
-  // completion, in dispatch order once every slice has written its beat
+  // data valids only confirm the fixed read latency, the checker compares them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*NumLaneSlices-1:0] unused_rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_rd_valid = opbuf_lanes_rd_valid_i;
+
+  // sticky flags of a sector, gathered along the slices as their writes pass
+  fp_flags_t [NumLaneSlices-1:0] gather_flags_q;
+  logic [DoneStages:1] done_valid_q;
+  fp_flags_t done_flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= {done_valid_q[DoneStages-1:1], lanes_opbuf_wr_valid_o[LastSlice]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      if (lanes_opbuf_wr_valid_o[slice]) begin
+        gather_flags_q[slice] <= ((slice == 0) ? '0 : gather_flags_q[slice-1]) | wr_flags[slice];
+      end
+    end
+    if (done_valid_q[1]) begin
+      done_flags_q <= gather_flags_q[LastSlice];
+    end
+  end
+
+  // completion, in dispatch order
   complete_t dispatch_complete;
   logic complete_valid;
   complete_t complete_head;
-  logic [NumLaneSlices-1:0] written_valid;
-  fp_flags_t [NumLaneSlices-1:0] written_flags;
   fp_flags_t sector_flags;
 
-  // space in these queues is guaranteed by the dispatcher credit, the checker asserts it
+  // a sector leaves a fixed time after it enters, so the queue never fills, the checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
   logic complete_push_ready;
   logic [$clog2(CompleteDepth+1)-1:0] complete_count;
-  logic [NumLaneSlices-1:0] written_push_ready;
-  logic [NumLaneSlices-1:0][$clog2(CompleteDepth+1)-1:0] written_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dispatch_complete.a_ref = dispatch_a_ref;
@@ -351,31 +340,8 @@ module mpim_lanes
     .count_o(complete_count)
   );
 
-  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_written
-    mpim_fifo #(
-      .data_t(fp_flags_t),
-      .Depth (CompleteDepth)
-    ) u_written (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(wr_grant[slice]),
-      .push_data_i(wr_flags[slice]),
-      .push_ready_o(written_push_ready[slice]),
-      .pop_valid_o(written_valid[slice]),
-      .pop_data_o(written_flags[slice]),
-      .pop_ready_i(complete_pop),
-      .count_o(written_count[slice])
-    );
-  end
-
-  assign complete_pop = complete_valid && (&written_valid);
-
-  always_comb begin
-    sector_flags = '0;
-    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      sector_flags = sector_flags | written_flags[slice];
-    end
-  end
+  assign complete_pop = done_valid_q[DoneStages];
+  assign sector_flags = done_flags_q;
 
   // result-ready, sticky flags and activity
   logic result_ready_valid_q;
@@ -397,7 +363,7 @@ module mpim_lanes
     end else begin
       result_ready_valid_q <= complete_pop;
       flags_valid_q <= complete_pop && complete_head.last;
-      active_q <= |slice_active;
+      active_q <= |skew_valid_q[SkewDepth-1:LaneReadLatency];
     end
   end
 

@@ -3,8 +3,8 @@ module mpim_lanes_dispatch
 #(
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter bit FpEnable = 1'b1,
-  parameter int unsigned OpQueueDepth = 16,
-  parameter int unsigned CompleteDepth = 32
+  // cycles from a beat's operand read to its result write, both at the sub-bank
+  parameter int unsigned WriteDistance = 15
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -25,16 +25,13 @@ module mpim_lanes_dispatch
   output logic     dispatch_lookup_flush_o,
   output cmd_ptr_t dispatch_lookup_flush_ptr_o,
 
-  // credits returned by the slices and the completion queue
-  input logic [NumLaneSlices-1:0] slice_dispatch_pop_i,
-  input logic                     complete_dispatch_pop_i,
-
   // sector into slice 0
   output logic                     dispatch_slice_valid_o,
   output opcode_e                  dispatch_slice_opcode_o,
   output etype_e                   dispatch_slice_etype_o,
   output cond_e                    dispatch_slice_cond_o,
   output logic                     dispatch_slice_b_vector_o,
+  output logic                     dispatch_slice_shared_o,
   output logic      [        63:0] dispatch_slice_scalar_o,
   output slot_ref_t                dispatch_slice_a_ref_o,
   output slot_ref_t                dispatch_slice_b_ref_o,
@@ -51,8 +48,7 @@ module mpim_lanes_dispatch
 );
 
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
-  localparam int unsigned OpCntW = $clog2(OpQueueDepth + 1);
-  localparam int unsigned CompleteCntW = $clog2(CompleteDepth + 1);
+  localparam int unsigned HistoryDepth = WriteDistance + 6;
 
   function automatic cmd_ptr_t next_ptr(cmd_ptr_t ptr);
     return (ptr == cmd_ptr_t'(2 * QueueDepth - 1)) ? '0 : ptr + 1'b1;
@@ -83,19 +79,56 @@ module mpim_lanes_dispatch
   assign b_vector = !seq_cmd_table_i[cmd_idx].b_scalar;
   assign last_sector = ({1'b0, sector_q} == cmd_num_sectors - 1'b1);
 
-  // credits
-  logic [NumLaneSlices-1:0][OpCntW-1:0] slice_count_q;
-  logic [CompleteCntW-1:0] complete_count_q;
-  logic [NumLaneSlices-1:0] slice_room;
-  logic room;
+  // A and b banks of the next sector, a and b naming one slot read once
+  port_idx_t a_bank;
+  port_idx_t b_bank;
+  logic shared;
+  logic b_read;
+
+  assign a_bank = lookup_a_dispatch_ref_i.bank;
+  assign b_bank = lookup_b_dispatch_ref_i.bank;
+  assign shared = b_vector && (a_bank == b_bank)
+               && (lookup_a_dispatch_ref_i.read_slot == lookup_b_dispatch_ref_i.read_slot);
+  assign b_read = b_vector && !shared;
+
+  // Banks of the sectors issued in the last HistoryDepth cycles. Slice k
+  // reads beat k of a sector k cycles after slice 0, a slots keep beat b in
+  // sub-bank b mod 4, b slots in (b + 2) mod 4, and the result overwrites the
+  // a slot WriteDistance cycles after its read. A sector issued j cycles
+  // after another therefore meets it on one sub-bank of a shared bank only
+  // at these distances: a with a (and result with result) at 4, a with b at
+  // 2 and 6, a read with a result write at WriteDistance + {-4, 0, 4}, and a
+  // b read with a result write at WriteDistance + {-6, -2, 2, 6}.
+  typedef struct packed {
+    logic a;
+    port_idx_t a_bank;
+    logic b;
+    port_idx_t b_bank;
+  } history_t;
+
+  history_t [HistoryDepth:1] history_q;
+  logic clash;
+
+  function automatic logic meets(logic valid, port_idx_t bank, port_idx_t other);
+    return valid && (bank == other);
+  endfunction
 
   always_comb begin
-    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      slice_room[slice] = (slice_count_q[slice] != OpCntW'(OpQueueDepth));
+    clash = meets(history_q[4].a, history_q[4].a_bank, a_bank)
+         || meets(history_q[4].b && b_read, history_q[4].b_bank, b_bank);
+    for (int unsigned distance = 2; distance <= 6; distance += 4) begin
+      clash |= meets(history_q[distance].b, history_q[distance].b_bank, a_bank)
+            || meets(history_q[distance].a && b_read, history_q[distance].a_bank, b_bank);
+    end
+    for (int unsigned distance = WriteDistance - 4; distance <= WriteDistance + 4;
+         distance += 4) begin
+      clash |= meets(history_q[distance].a, history_q[distance].a_bank, a_bank);
+    end
+    for (int unsigned distance = WriteDistance - 6; distance <= WriteDistance + 6;
+         distance += 4) begin
+      clash |= meets(history_q[distance].a && b_read, history_q[distance].a_bank, b_bank);
     end
   end
-
-  assign room = (&slice_room) && (complete_count_q != CompleteCntW'(CompleteDepth));
 
   // dispatch decision
   logic operands_ready;
@@ -104,11 +137,25 @@ module mpim_lanes_dispatch
   logic cancelled;
 
   assign operands_ready = lookup_a_dispatch_valid_i && (!b_vector || lookup_b_dispatch_valid_i);
-  assign dispatch = visible && lane_op && cmd_run && operands_ready && room;
+  assign dispatch = visible && lane_op && cmd_run && operands_ready && !clash;
   assign skip = visible && !(lane_op && cmd_run);
 
   // a cancelled command may have left lookups of its own behind, so both walks restart
   assign cancelled = visible && lane_op && !cmd_run;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_q <= '0;
+    end else begin
+      history_q[1].a <= dispatch;
+      history_q[1].a_bank <= a_bank;
+      history_q[1].b <= dispatch && b_read;
+      history_q[1].b_bank <= b_bank;
+      for (int unsigned distance = 2; distance <= HistoryDepth; distance++) begin
+        history_q[distance] <= history_q[distance-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,23 +166,6 @@ module mpim_lanes_dispatch
       sector_q  <= '0;
     end else if (dispatch) begin
       sector_q <= sector_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slice_count_q <= '0;
-      complete_count_q <= '0;
-    end else begin
-      for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-        if (dispatch != slice_dispatch_pop_i[slice]) begin
-          slice_count_q[slice] <= dispatch ? slice_count_q[slice] + 1'b1 :
-              slice_count_q[slice] - 1'b1;
-        end
-      end
-      if (dispatch != complete_dispatch_pop_i) begin
-        complete_count_q <= dispatch ? complete_count_q + 1'b1 : complete_count_q - 1'b1;
-      end
     end
   end
 
@@ -150,6 +180,7 @@ module mpim_lanes_dispatch
   etype_e etype_q;
   cond_e cond_q;
   logic b_vector_q;
+  logic shared_q;
   logic [63:0] scalar_q;
   slot_ref_t a_ref_q;
   slot_ref_t b_ref_q;
@@ -175,6 +206,7 @@ module mpim_lanes_dispatch
       etype_q <= seq_cmd_table_i[cmd_idx].etype;
       cond_q <= seq_cmd_table_i[cmd_idx].cond;
       b_vector_q <= b_vector;
+      shared_q <= shared;
       scalar_q <= seq_cmd_table_i[cmd_idx].scalar;
       a_ref_q <= lookup_a_dispatch_ref_i;
       b_ref_q <= lookup_b_dispatch_ref_i;
@@ -190,6 +222,7 @@ module mpim_lanes_dispatch
   assign dispatch_slice_etype_o = etype_q;
   assign dispatch_slice_cond_o = cond_q;
   assign dispatch_slice_b_vector_o = b_vector_q;
+  assign dispatch_slice_shared_o = shared_q;
   assign dispatch_slice_scalar_o = scalar_q;
   assign dispatch_slice_a_ref_o = a_ref_q;
   assign dispatch_slice_b_ref_o = b_ref_q;

@@ -31,15 +31,14 @@ module mpim_opbuf
   output logic             [1:0] opbuf_lanes_lookup_rsp_valid_o,
   output slot_lookup_rsp_t [1:0] opbuf_lanes_lookup_rsp_o,
 
+  // lane reads and result writes are never refused, read data follows LaneReadLatency later
   input  logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_i,
   input  buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_i,
-  output logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_ready_o,
   output logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_o,
   output beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_o,
 
-  input  logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_i,
-  input  buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_i,
-  output logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_o,
+  input logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_i,
+  input buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_i,
 
   input logic      lanes_opbuf_result_ready_valid_i,
   input slot_ref_t lanes_opbuf_result_ready_i,
@@ -65,36 +64,71 @@ module mpim_opbuf
 
   localparam int unsigned NumLaneReads = 2 * NumLaneSlices;
   localparam int unsigned NumReaders = NumLaneReads + NumPorts;
-  localparam int unsigned NumReadKinds = 3;
-  localparam int unsigned KindA = 0;
-  localparam int unsigned KindB = 1;
-  localparam int unsigned KindWb = 2;
+  localparam int unsigned NumSubBanks = 4;
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank);
   localparam int unsigned BankW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
-  // per-bank requests and grants
-  logic       [     NumPorts-1:0][ NumLaneReads-1:0] lane_rd_req;
-  logic       [     NumPorts-1:0][ NumLaneReads-1:0] lane_rd_grant;
-  logic       [     NumPorts-1:0][NumLaneSlices-1:0] lane_wr_req;
-  logic       [     NumPorts-1:0][NumLaneSlices-1:0] lane_wr_grant;
-  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_rd_req;
-  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_rd_grant;
-  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_lookup_req;
-  logic       [     NumPorts-1:0][     NumPorts-1:0] wb_lookup_grant;
-  slot_idx_t  [NumLaneSlices-1:0]                    lane_wr_slot;
-  beat_idx_t  [NumLaneSlices-1:0]                    lane_wr_beat;
-  beat_data_t [NumLaneSlices-1:0]                    writer_data_q;
+  // lane requests, decoded per bank on their way in
+  logic [NumPorts-1:0][NumLaneReads-1:0] lane_rd_hit_q;
+  logic [NumLaneReads-1:0] lane_rd_valid_q;
+  buf_rreq_t [NumLaneReads-1:0] lane_rd_q;
+  slot_idx_t [NumLaneReads-1:0] lane_rd_slot;
+  logic [NumLaneReads-1:0] lane_rd_release;
+  logic [NumPorts-1:0][NumLaneSlices-1:0] lane_wr_hit_q;
+  slot_idx_t [NumLaneSlices-1:0] lane_wr_slot_q;
+  beat_data_t [NumLaneSlices-1:0] writer_data_q;
+  beat_data_t [NumLaneSlices-1:0] writer_data_ram_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_rd_hit_q <= '0;
+      lane_rd_valid_q <= '0;
+      lane_wr_hit_q <= '0;
+    end else begin
+      lane_rd_valid_q <= lanes_opbuf_rd_valid_i;
+      for (int unsigned bank = 0; bank < NumPorts; bank++) begin
+        for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+          lane_rd_hit_q[bank][reader] <= lanes_opbuf_rd_valid_i[reader]
+                                      && (lanes_opbuf_rd_i[reader].bank == port_idx_t'(bank));
+        end
+        for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+          lane_wr_hit_q[bank][writer] <= lanes_opbuf_wr_valid_i[writer]
+                                      && (lanes_opbuf_wr_i[writer].bank == port_idx_t'(bank));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+      if (lanes_opbuf_rd_valid_i[reader]) begin
+        lane_rd_q[reader] <= lanes_opbuf_rd_i[reader];
+      end
+    end
+    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+      if (lanes_opbuf_wr_valid_i[writer]) begin
+        lane_wr_slot_q[writer] <= lanes_opbuf_wr_i[writer].slot;
+        writer_data_q[writer]  <= lanes_opbuf_wr_i[writer].data;
+      end
+      writer_data_ram_q[writer] <= writer_data_q[writer];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+      lane_rd_slot[reader] = lane_rd_q[reader].slot;
+      lane_rd_release[reader] = lane_rd_q[reader].release_use;
+    end
+  end
+
+  // writeback requests and readies, a request names one bank
+  logic [NumPorts-1:0][NumPorts-1:0] wb_rd_req;
+  logic [NumPorts-1:0][NumPorts-1:0] wb_rd_grant;
+  logic [NumPorts-1:0][NumPorts-1:0] wb_lookup_req;
+  logic [NumPorts-1:0][NumPorts-1:0] wb_lookup_grant;
 
   always_comb begin
     for (int unsigned bank = 0; bank < NumPorts; bank++) begin
-      for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
-        lane_rd_req[bank][reader] = lanes_opbuf_rd_valid_i[reader]
-                                 && (lanes_opbuf_rd_i[reader].bank == port_idx_t'(bank));
-      end
-      for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
-        lane_wr_req[bank][writer] = lanes_opbuf_wr_valid_i[writer]
-                                 && (lanes_opbuf_wr_i[writer].bank == port_idx_t'(bank));
-      end
       for (int unsigned port = 0; port < NumPorts; port++) begin
         wb_rd_req[bank][port] = wb_opbuf_rd_valid_i[port]
                              && (wb_opbuf_rd_i[port].bank == port_idx_t'(bank));
@@ -105,31 +139,11 @@ module mpim_opbuf
   end
 
   always_comb begin
-    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
-      lane_wr_slot[writer] = lanes_opbuf_wr_i[writer].slot;
-      lane_wr_beat[writer] = lanes_opbuf_wr_i[writer].beat;
-    end
-  end
-
-  // readies, a request names one bank
-  always_comb begin
-    opbuf_lanes_rd_ready_o = '0;
-    opbuf_lanes_wr_ready_o = '0;
     opbuf_wb_rd_ready_o = '0;
     opbuf_wb_lookup_ready_o = '0;
     for (int unsigned bank = 0; bank < NumPorts; bank++) begin
-      opbuf_lanes_rd_ready_o |= lane_rd_grant[bank];
-      opbuf_lanes_wr_ready_o |= lane_wr_grant[bank];
       opbuf_wb_rd_ready_o |= wb_rd_grant[bank];
       opbuf_wb_lookup_ready_o |= wb_lookup_grant[bank];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
-      if (opbuf_lanes_wr_ready_o[writer]) begin
-        writer_data_q[writer] <= lanes_opbuf_wr_i[writer].data;
-      end
     end
   end
 
@@ -157,7 +171,8 @@ module mpim_opbuf
   end
 
   // banks
-  beat_data_t       [NumPorts-1:0][NumReadKinds-1:0] bank_rd_data;
+  beat_data_t       [NumPorts-1:0][NumSubBanks-1:0] bank_lane_data;
+  beat_data_t       [NumPorts-1:0]                   bank_wb_data;
   slot_lookup_rsp_t [NumPorts-1:0][             1:0] bank_lane_lookup_rsp;
   slot_lookup_rsp_t [NumPorts-1:0]                   bank_wb_lookup_rsp;
 
@@ -195,14 +210,12 @@ module mpim_opbuf
       .data_complete_i(seq_data_complete_i),
       .flush_valid_i(seq_opbuf_flush_valid_i),
       .flush_cmd_i(seq_opbuf_flush_cmd_i),
-      .lane_rd_req_i(lane_rd_req[bank]),
-      .lane_rd_i(lanes_opbuf_rd_i),
-      .lane_rd_grant_o(lane_rd_grant[bank]),
-      .lane_wr_req_i(lane_wr_req[bank]),
-      .lane_wr_slot_i(lane_wr_slot),
-      .lane_wr_beat_i(lane_wr_beat),
-      .lane_wr_grant_o(lane_wr_grant[bank]),
-      .lane_wr_data_i(writer_data_q),
+      .lane_rd_hit_i(lane_rd_hit_q[bank]),
+      .lane_rd_slot_i(lane_rd_slot),
+      .lane_rd_release_i(lane_rd_release),
+      .lane_wr_hit_i(lane_wr_hit_q[bank]),
+      .lane_wr_slot_i(lane_wr_slot_q),
+      .lane_wr_data_i(writer_data_ram_q),
       .result_ready_valid_i(result_ready_valid),
       .result_ready_slot_i(lanes_opbuf_result_ready_i.slot[BankSlotW-1:0]),
       .wb_rd_req_i(wb_rd_req[bank]),
@@ -215,7 +228,8 @@ module mpim_opbuf
       .wb_lookup_i(wb_opbuf_lookup_i),
       .wb_lookup_grant_o(wb_lookup_grant[bank]),
       .wb_lookup_rsp_o(bank_wb_lookup_rsp[bank]),
-      .rd_data_o(bank_rd_data[bank])
+      .lane_rd_data_o(bank_lane_data[bank]),
+      .wb_rd_data_o(bank_wb_data[bank])
     );
   end
 
@@ -226,14 +240,24 @@ module mpim_opbuf
     $error("BufReadLatency must be %0d, a bank output and one bank select", BankDataLatency + 1);
   end
 
+  if (LaneReadLatency != BufReadLatency + 1) begin : g_lane_latency_check
+    $error("LaneReadLatency must be %0d, the request register and a buffer read",
+           BufReadLatency + 1);
+  end
+
+  // lane reader k reads beat k, a b reader from a slot whose beats are turned by two sub-banks
+  function automatic int unsigned lane_sub(int unsigned reader);
+    return (reader + ((reader >= NumLaneSlices) ? 2 : 0)) % NumSubBanks;
+  endfunction
+
   logic [NumReaders-1:0] reader_grant;
   buf_rreq_t [NumReaders-1:0] reader_req;
   logic [BufReadLatency:1][NumReaders-1:0] return_valid_q;
   logic [BankDataLatency:1][NumReaders-1:0][BankW-1:0] return_bank_q;
   beat_data_t [NumReaders-1:0] return_data_q;
 
-  assign reader_grant = {opbuf_wb_rd_ready_o, opbuf_lanes_rd_ready_o};
-  assign reader_req   = {wb_opbuf_rd_i, lanes_opbuf_rd_i};
+  assign reader_grant = {opbuf_wb_rd_ready_o, lane_rd_valid_q};
+  assign reader_req   = {wb_opbuf_rd_i, lane_rd_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,12 +278,11 @@ module mpim_opbuf
         end
       end
       if (return_valid_q[BankDataLatency][reader]) begin
-        if (reader < NumLaneSlices) begin
-          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindA];
-        end else if (reader < NumLaneReads) begin
-          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindB];
+        if (reader < NumLaneReads) begin
+          return_data_q[reader] <=
+              bank_lane_data[return_bank_q[BankDataLatency][reader]][lane_sub(reader)];
         end else begin
-          return_data_q[reader] <= bank_rd_data[return_bank_q[BankDataLatency][reader]][KindWb];
+          return_data_q[reader] <= bank_wb_data[return_bank_q[BankDataLatency][reader]];
         end
       end
     end
@@ -325,6 +348,9 @@ module mpim_opbuf
     unused_fields = (^lanes_opbuf_result_ready_i.slot) ^ (^lanes_opbuf_result_ready_i.read_slot);
     for (int unsigned reader = 0; reader < NumReaders; reader++) begin
       unused_fields ^= ^reader_req[reader];
+    end
+    for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+      unused_fields ^= (^lanes_opbuf_wr_i[writer].beat) ^ (^lanes_opbuf_wr_i[writer].bank);
     end
     for (int unsigned lane = 0; lane < 2; lane++) begin
       unused_fields ^= ^lane_lookup_q[lane].bank;

@@ -7,7 +7,6 @@ module mpim_opbuf_bank
   parameter int unsigned SlotReserve = DefSlotReserve,
   localparam int unsigned NumSubBanks = 4,
   localparam int unsigned NumLaneReads = 2 * NumLaneSlices,
-  localparam int unsigned NumReadKinds = 3,
   localparam int unsigned BankSlotW = $clog2(SlotsPerBank)
 ) (
   input logic clk_i,
@@ -31,16 +30,14 @@ module mpim_opbuf_bank
   input logic     flush_valid_i,
   input cmd_idx_t flush_cmd_i,
 
-  // lane reads and result writes that name this bank
-  input  logic      [ NumLaneReads-1:0] lane_rd_req_i,
-  input  buf_rreq_t [ NumLaneReads-1:0] lane_rd_i,
-  output logic      [ NumLaneReads-1:0] lane_rd_grant_o,
-  input  logic      [NumLaneSlices-1:0] lane_wr_req_i,
-  input  slot_idx_t [NumLaneSlices-1:0] lane_wr_slot_i,
-  input  beat_idx_t [NumLaneSlices-1:0] lane_wr_beat_i,
-  output logic      [NumLaneSlices-1:0] lane_wr_grant_o,
+  // registered lane requests, each flagged when it names this bank
+  input logic      [ NumLaneReads-1:0] lane_rd_hit_i,
+  input slot_idx_t [ NumLaneReads-1:0] lane_rd_slot_i,
+  input logic      [ NumLaneReads-1:0] lane_rd_release_i,
+  input logic      [NumLaneSlices-1:0] lane_wr_hit_i,
+  input slot_idx_t [NumLaneSlices-1:0] lane_wr_slot_i,
 
-  // result data of each writer, registered at its grant
+  // result data of each writer, one cycle behind its request
   input beat_data_t [NumLaneSlices-1:0] lane_wr_data_i,
 
   input logic                 result_ready_valid_i,
@@ -51,7 +48,7 @@ module mpim_opbuf_bank
   input  buf_rreq_t [NumPorts-1:0] wb_rd_i,
   output logic      [NumPorts-1:0] wb_rd_grant_o,
 
-  // lane lookups one cycle after their grant, writeback lookups at their grant
+  // lane lookups one cycle after their request, writeback lookups at their grant
   input  logic             [         1:0] lane_lookup_valid_i,
   input  slot_lookup_t     [         1:0] lane_lookup_i,
   output slot_lookup_rsp_t [         1:0] lane_lookup_rsp_o,
@@ -60,25 +57,15 @@ module mpim_opbuf_bank
   output logic             [NumPorts-1:0] wb_lookup_grant_o,
   output slot_lookup_rsp_t                wb_lookup_rsp_o,
 
-  // lane a, lane b and writeback data, three cycles after the grant
-  output beat_data_t [NumReadKinds-1:0] rd_data_o
+  // lane data per sub-bank and writeback data, three cycles after the request stage
+  output beat_data_t [NumSubBanks-1:0] lane_rd_data_o,
+  output beat_data_t                   wb_rd_data_o
 );
 
   localparam int unsigned RowW = BankSlotW + 1;
   localparam int unsigned SubBankW = $clog2(NumSubBanks);
   localparam int unsigned FillDepth = 4;
   localparam int unsigned FillPtrW = $clog2(FillDepth);
-  localparam int unsigned NumLanePorts = 3;
-
-  // lane ports in priority order at a sub-bank
-  localparam int unsigned PortWrite = 0;
-  localparam int unsigned PortA = 1;
-  localparam int unsigned PortB = 2;
-
-  // read kinds of the data outputs
-  localparam int unsigned KindA = 0;
-  localparam int unsigned KindB = 1;
-  localparam int unsigned KindWb = 2;
 
   typedef logic [RowW-1:0] row_t;
   typedef logic [NumSubBanks-1:0] sub_mask_t;
@@ -99,133 +86,65 @@ module mpim_opbuf_bank
   logic [SlotsPerBank-1:0] shift;
   logic [SlotsPerBank-1:0] flush_kill;
 
-  // one request per lane port
-  logic [NumLanePorts-1:0] lane_ok;
-  logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_pick;
-  slot_idx_t [NumLanePorts-1:0] lane_slot;
-  beat_idx_t [NumLanePorts-1:0] lane_beat;
-  logic [NumLanePorts-1:0] lane_release;
-  sub_mask_t [NumLanePorts-1:0] lane_sub;
-  sub_mask_t [NumLanePorts-1:0] lane_wanted;
-  sub_mask_t [NumLanePorts-1:0][NumLaneSlices-1:0] lane_req_sub;
+  // Lane requests are placed by the lanes' issue stage, so at most one of
+  // them names a sub-bank in a cycle. Reader k reads beat k, of an a slot
+  // or of a b slot, and writer k writes beat k of a result slot.
+  logic [NumSubBanks-1:0] lane_req;
+  logic [NumSubBanks-1:0] lane_write;
+  logic [NumSubBanks-1:0] lane_read;
+  row_t [NumSubBanks-1:0] lane_row;
+  logic [NumSubBanks-1:0] lane_release;
+  slot_idx_t [NumSubBanks-1:0] lane_slot;
+  logic [NumSubBanks-1:0][NumLaneSlices-1:0] lane_writer;
 
-  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_port
-    logic [NumLaneSlices-1:0] req;
-
-    if (port == PortWrite) begin : g_write
-      assign req = lane_wr_req_i;
-    end else begin : g_read
-      assign req = lane_rd_req_i[(port-PortA)*NumLaneSlices+:NumLaneSlices];
-    end
-
-    mpim_opbuf_arb #(
-      .NumReq(NumLaneSlices)
-    ) u_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i(req),
-      .advance_i(lane_ok[port]),
-      .grant_o(lane_pick[port])
-    );
-
-    // The mapping follows the port, not a lookup of the slot, because a slot
-    // lookup would sit on every ready path. A lane B read always names a slot
-    // allocated for operand B, and every other lane or writeback access a slot
-    // that is not.
-    sub_mask_t [NumLaneSlices-1:0] req_sub;
-
-    assign lane_req_sub[port] = req_sub;
-
-    for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_req_sub
-      if (port == PortWrite) begin : g_write
-        assign req_sub[slice] = sub_mask(lane_wr_beat_i[slice][SubBankW-1:0], 1'b0);
-      end else begin : g_read
-        localparam int unsigned Reader = (port - PortA) * NumLaneSlices + slice;
-
-        assign req_sub[slice] = sub_mask(lane_rd_i[Reader].beat[SubBankW-1:0], port == PortB);
-      end
-    end
-
-    always_comb begin
-      lane_slot[port] = '0;
-      lane_beat[port] = '0;
-      lane_release[port] = 1'b0;
-      lane_sub[port] = '0;
-      for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-        if (lane_pick[port][slice]) begin
-          lane_sub[port] |= req_sub[slice];
-          if (port == PortWrite) begin
-            lane_slot[port] |= lane_wr_slot_i[slice];
-            lane_beat[port] |= lane_wr_beat_i[slice];
-          end else begin
-            lane_slot[port] |= lane_rd_i[(port-PortA)*NumLaneSlices+slice].slot;
-            lane_beat[port] |= lane_rd_i[(port-PortA)*NumLaneSlices+slice].beat;
-            lane_release[port] |= lane_rd_i[(port-PortA)*NumLaneSlices+slice].release_use;
-          end
+  always_comb begin
+    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
+      lane_read[sub] = 1'b0;
+      lane_write[sub] = 1'b0;
+      lane_row[sub] = '0;
+      lane_release[sub] = 1'b0;
+      lane_slot[sub] = '0;
+      lane_writer[sub] = '0;
+      for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+        if (lane_rd_hit_i[reader]
+            && (sub_of(SubBankW'(reader), reader >= NumLaneSlices) == SubBankW'(sub))) begin
+          lane_read[sub] = 1'b1;
+          lane_row[sub] |= row_of(lane_rd_slot_i[reader], beat_idx_t'(reader % NumLaneSlices));
+          lane_release[sub] |= lane_rd_release_i[reader];
+          lane_slot[sub] |= lane_rd_slot_i[reader];
         end
       end
-    end
-
-    always_comb begin
-      lane_wanted[port] = '0;
-      for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-        lane_wanted[port] |= req[slice] ? req_sub[slice] : '0;
+      for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+        if (lane_wr_hit_i[writer] && (SubBankW'(writer) == SubBankW'(sub))) begin
+          lane_write[sub] = 1'b1;
+          lane_writer[sub][writer] = 1'b1;
+          lane_row[sub] |= row_of(lane_wr_slot_i[writer], beat_idx_t'(writer));
+          lane_slot[sub] |= lane_wr_slot_i[writer];
+        end
       end
+      lane_req[sub] = lane_read[sub] || lane_write[sub];
     end
   end
 
-  // Every lane port gives way to the sub-bank reserved for the writeback
-  // (wb_own_q). A lane read also gives way to every sub-bank that a
-  // higher-priority lane request names, picked or not. The blocking test then runs beside the
-  // arbiters instead of after them, which keeps the grant one gate behind
-  // the pick. Two writers or two readers of one kind seldom name one bank in
-  // the same cycle, so the lost accesses are rare.
-  sub_mask_t wb_own_q;
-  logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_block;
-  logic [NumLanePorts-1:0][NumLaneSlices-1:0] lane_grant;
-
-  always_comb begin
-    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      lane_block[PortWrite][slice] = (lane_req_sub[PortWrite][slice] & wb_own_q) != '0;
-      lane_block[PortA][slice] = (lane_req_sub[PortA][slice]
-                                  & (lane_wanted[PortWrite] | wb_own_q)) != '0;
-      lane_block[PortB][slice] = (lane_req_sub[PortB][slice]
-                                  & (lane_wanted[PortWrite] | lane_wanted[PortA] | wb_own_q)) != '0;
-    end
-  end
-
-  for (genvar port = 0; port < NumLanePorts; port++) begin : g_lane_grant
-    assign lane_grant[port] = lane_pick[port] & ~lane_block[port];
-    assign lane_ok[port] = (lane_grant[port] != '0);
-  end
-
-  // sub-banks held by granted lane accesses
-  sub_mask_t lane_taken;
-
-  always_comb begin
-    lane_taken = '0;
-    for (int unsigned port = 0; port < NumLanePorts; port++) begin
-      lane_taken |= lane_ok[port] ? lane_sub[port] : '0;
-    end
-  end
-
-  assign lane_wr_grant_o = lane_grant[PortWrite];
-  assign lane_rd_grant_o = {lane_grant[PortB], lane_grant[PortA]};
-
-  // fills after the writeback and the lanes
+  // fills after the lanes
   logic fill_head_valid;
   slot_fill_t fill_head;
   logic fill_head_kill;
   logic [FillPtrW-1:0] fill_head_index;
   logic fill_valid;
+  logic fill_claim;
   logic fill_ok;
   sub_mask_t fill_sub;
   logic [FillPtrW-1:0] fill_index_q;
   beat_data_t fill_data;
 
+  // The writeback gives way to the claim, which leaves out the flush kill of
+  // this cycle. The kill comes from the flush input through the slot map and
+  // would otherwise reach the writeback ready.
   assign fill_valid = fill_head_valid && !fill_head_kill;
   assign fill_sub = sub_mask(fill_head.beat[SubBankW-1:0], shift[fill_head.slot[BankSlotW-1:0]]);
-  assign fill_ok = fill_valid && ((fill_sub & (lane_taken | wb_own_q)) == '0);
+  assign fill_claim = fill_head_valid && ((fill_sub & lane_req) == '0);
+  assign fill_ok = fill_claim && !fill_head_kill;
 
   mpim_opbuf_fill_skid #(
     .SlotsPerBank(SlotsPerBank),
@@ -246,24 +165,22 @@ module mpim_opbuf_bank
     .data_o(fill_data)
   );
 
-  // Writeback ports are granted from a reservation made one cycle earlier,
-  // which keeps the 32-way arbiters off the request-to-ready paths. The
-  // reservation also registers the sub-bank that the read will name (the
-  // next beat's when the reserved port is granted now), and the read owns
-  // that sub-bank ahead of the lanes and the fill. Its ready then needs no
-  // lane input. It holds one sub-bank for one cycle and moves on with its
-  // beats, so a lane access loses single cycles. A request that is withdrawn
-  // or names another sub-bank in the grant cycle is not granted, and the
-  // reserved sub-bank idles for that cycle.
+  // Writeback ports are reserved one cycle ahead, which keeps the 32-way
+  // arbiter off the request-to-ready path. The reservation registers the
+  // sub-bank that the read will name (the next beat's when the reserved port
+  // is granted now). The read is granted when it still names that sub-bank
+  // and neither a lane access nor the fill claims it. Both are known from
+  // registered state, so the ready needs no lane input.
   logic [NumPorts-1:0] wb_reserve_q;
   logic [NumPorts-1:0] wb_reserve_d;
   sub_mask_t [NumPorts-1:0] wb_port_sub;
   sub_mask_t [NumPorts-1:0] wb_next_sub;
+  sub_mask_t wb_own_q;
   sub_mask_t wb_own_d;
+  sub_mask_t wb_free;
   logic [NumPorts-1:0] wb_hit;
   logic wb_ok;
   buf_rreq_t wb_sel;
-  sub_mask_t wb_sub;
 
   mpim_opbuf_arb #(
     .NumReq(NumPorts)
@@ -275,6 +192,8 @@ module mpim_opbuf_bank
     .grant_o(wb_reserve_d)
   );
 
+  assign wb_free = wb_own_q & ~lane_req & ~(fill_claim ? fill_sub : '0);
+
   for (genvar port = 0; port < NumPorts; port++) begin : g_wb_port
     logic [SubBankW-1:0] beat_low;
 
@@ -282,7 +201,7 @@ module mpim_opbuf_bank
     assign wb_port_sub[port] = sub_mask(beat_low, 1'b0);
     assign wb_next_sub[port] = sub_mask(beat_low + SubBankW'(wb_rd_grant_o[port]), 1'b0);
     assign wb_hit[port] = wb_reserve_q[port] && wb_rd_req_i[port]
-                       && ((wb_port_sub[port] & wb_own_q) != '0);
+                       && ((wb_port_sub[port] & wb_free) != '0);
   end
 
   always_comb begin
@@ -310,7 +229,6 @@ module mpim_opbuf_bank
   end
 
   assign wb_ok = (wb_hit != '0);
-  assign wb_sub = wb_own_q;
   assign wb_rd_grant_o = wb_hit;
 
   // request stage, one access per sub-bank
@@ -324,30 +242,20 @@ module mpim_opbuf_bank
 
   always_comb begin
     for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-      ram_req_d[sub] = 1'b0;
-      ram_write_d[sub] = 1'b0;
+      ram_req_d[sub] = lane_req[sub];
+      ram_write_d[sub] = lane_write[sub];
       ram_fill_d[sub] = 1'b0;
-      ram_row_d[sub] = '0;
-      access_valid_d[sub] = 1'b0;
-      access_release_d[sub] = 1'b0;
-      access_slot_d[sub] = '0;
-      for (int unsigned port = 0; port < NumLanePorts; port++) begin
-        if (lane_ok[port] && lane_sub[port][sub]) begin
-          ram_req_d[sub] = 1'b1;
-          ram_write_d[sub] = (port == PortWrite);
-          ram_row_d[sub] = row_of(lane_slot[port], lane_beat[port]);
-          access_valid_d[sub] = 1'b1;
-          access_release_d[sub] = lane_release[port];
-          access_slot_d[sub] = lane_slot[port];
-        end
-      end
+      ram_row_d[sub] = lane_row[sub];
+      access_valid_d[sub] = lane_req[sub];
+      access_release_d[sub] = lane_release[sub];
+      access_slot_d[sub] = lane_slot[sub];
       if (fill_ok && fill_sub[sub]) begin
         ram_req_d[sub]   = 1'b1;
         ram_write_d[sub] = 1'b1;
         ram_fill_d[sub]  = 1'b1;
         ram_row_d[sub]   = row_of(fill_head.slot, fill_head.beat);
       end
-      if (wb_ok && wb_sub[sub]) begin
+      if (wb_ok && wb_own_q[sub]) begin
         ram_req_d[sub] = 1'b1;
         ram_row_d[sub] = row_of(wb_sel.slot, wb_sel.beat);
         access_valid_d[sub] = 1'b1;
@@ -365,7 +273,7 @@ module mpim_opbuf_bank
   logic [NumSubBanks-1:0] access_write_q;
   logic [NumSubBanks-1:0] access_release_q;
   logic [NumSubBanks-1:0][BankSlotW-1:0] access_slot_q;
-  logic [NumLaneSlices-1:0] writer_q;
+  logic [NumSubBanks-1:0][NumLaneSlices-1:0] writer_q;
   logic fill_event_q;
   logic [BankSlotW-1:0] fill_slot_q;
   logic fill_last_q;
@@ -392,9 +300,9 @@ module mpim_opbuf_bank
         access_release_q[sub] <= access_release_d[sub];
         access_slot_q[sub] <= access_slot_d[sub][BankSlotW-1:0];
       end
-    end
-    if (lane_ok[PortWrite]) begin
-      writer_q <= lane_pick[PortWrite];
+      if (lane_write[sub]) begin
+        writer_q[sub] <= lane_writer[sub];
+      end
     end
     if (fill_ok) begin
       fill_index_q <= fill_head_index;
@@ -404,17 +312,18 @@ module mpim_opbuf_bank
   end
 
   // ram access
-  beat_data_t writer_data;
   beat_data_t [NumSubBanks-1:0] ram_rdata;
 
-  always_comb begin
-    writer_data = '0;
-    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
-      writer_data |= writer_q[slice] ? lane_wr_data_i[slice] : '0;
-    end
-  end
-
   for (genvar sub = 0; sub < NumSubBanks; sub++) begin : g_sub_bank
+    beat_data_t writer_data;
+
+    always_comb begin
+      writer_data = '0;
+      for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
+        writer_data |= writer_q[sub][writer] ? lane_wr_data_i[writer] : '0;
+      end
+    end
+
     mpim_ram_1rw #(
       .Depth(2 * SlotsPerBank),
       .Width(VaultDataW)
@@ -428,45 +337,49 @@ module mpim_opbuf_bank
     );
   end
 
-  // read data, sub-bank selected per kind
-  logic [NumReadKinds-1:0] kind_grant;
-  logic [NumReadKinds-1:0][SubBankW-1:0] kind_sub;
-  logic [NumReadKinds-1:0] kind_valid_s1_q;
-  logic [NumReadKinds-1:0] kind_valid_s2_q;
-  logic [NumReadKinds-1:0][SubBankW-1:0] kind_sub_s1_q;
-  logic [NumReadKinds-1:0][SubBankW-1:0] kind_sub_s2_q;
-  beat_data_t [NumReadKinds-1:0] rd_data_q;
-
-  assign kind_grant = {wb_ok, lane_ok[PortB], lane_ok[PortA]};
-  assign kind_sub[KindA] = sub_of(lane_beat[PortA][SubBankW-1:0], 1'b0);
-  assign kind_sub[KindB] = sub_of(lane_beat[PortB][SubBankW-1:0], 1'b1);
-  assign kind_sub[KindWb] = sub_of(wb_sel.beat[SubBankW-1:0], 1'b0);
+  // read data, lane reads per sub-bank, the writeback's sub-bank selected
+  logic [NumSubBanks-1:0] lane_read_s1_q;
+  logic [NumSubBanks-1:0] lane_read_s2_q;
+  logic wb_valid_s1_q;
+  logic wb_valid_s2_q;
+  logic [SubBankW-1:0] wb_sub_s1_q;
+  logic [SubBankW-1:0] wb_sub_s2_q;
+  beat_data_t [NumSubBanks-1:0] lane_data_q;
+  beat_data_t wb_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kind_valid_s1_q <= '0;
-      kind_valid_s2_q <= '0;
+      lane_read_s1_q <= '0;
+      lane_read_s2_q <= '0;
+      wb_valid_s1_q <= 1'b0;
+      wb_valid_s2_q <= 1'b0;
     end else begin
-      kind_valid_s1_q <= kind_grant;
-      kind_valid_s2_q <= kind_valid_s1_q;
+      lane_read_s1_q <= lane_read;
+      lane_read_s2_q <= lane_read_s1_q;
+      wb_valid_s1_q <= wb_ok;
+      wb_valid_s2_q <= wb_valid_s1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned kind = 0; kind < NumReadKinds; kind++) begin
-      if (kind_grant[kind]) begin
-        kind_sub_s1_q[kind] <= kind_sub[kind];
+    for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
+      if (lane_read_s2_q[sub]) begin
+        lane_data_q[sub] <= ram_rdata[sub];
       end
-      if (kind_valid_s1_q[kind]) begin
-        kind_sub_s2_q[kind] <= kind_sub_s1_q[kind];
-      end
-      if (kind_valid_s2_q[kind]) begin
-        rd_data_q[kind] <= ram_rdata[kind_sub_s2_q[kind]];
-      end
+    end
+    if (wb_ok) begin
+      wb_sub_s1_q <= sub_of(wb_sel.beat[SubBankW-1:0], 1'b0);
+    end
+    if (wb_valid_s1_q) begin
+      wb_sub_s2_q <= wb_sub_s1_q;
+    end
+    if (wb_valid_s2_q) begin
+      wb_data_q <= ram_rdata[wb_sub_s2_q];
     end
   end
 
-  assign rd_data_o = rd_data_q;
+  assign lane_rd_data_o = lane_data_q;
+  assign wb_rd_data_o = wb_data_q;
 
   // writeback lookups, reserved like the reads
   logic [NumPorts-1:0] lookup_reserve_q;
@@ -515,7 +428,7 @@ module mpim_opbuf_bank
   // slot table
   slot_alloc_t alloc;
   logic [BankSlotW-1:0] alloc_slot;
-  slot_lookup_rsp_t [NumReadKinds-1:0] lookup_rsp;
+  slot_lookup_rsp_t [2:0] lookup_rsp;
 
   assign alloc = alloc_i;
   assign alloc_slot_o = slot_idx_t'(alloc_slot);

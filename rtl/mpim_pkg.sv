@@ -74,6 +74,8 @@ package mpim_pkg;
   localparam int unsigned NumLaneSlices = BeatsPerSector;
   localparam int unsigned LookupLatency = 2;
   localparam int unsigned BufReadLatency = 4;
+  // from a lane read request to its data at the slice, through the request register
+  localparam int unsigned LaneReadLatency = BufReadLatency + 1;
   localparam int unsigned TagLimitW = 6;
 
   typedef logic [PortIdxW-1:0] port_idx_t;

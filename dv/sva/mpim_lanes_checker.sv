@@ -18,12 +18,10 @@ module mpim_lanes_checker
 
   input logic      [NumReaders-1:0] lanes_opbuf_rd_valid_o,
   input buf_rreq_t [NumReaders-1:0] lanes_opbuf_rd_o,
-  input logic      [NumReaders-1:0] opbuf_lanes_rd_ready_i,
   input logic      [NumReaders-1:0] opbuf_lanes_rd_valid_i,
 
   input logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_o,
   input buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_o,
-  input logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_i,
 
   input logic      lanes_opbuf_result_ready_valid_o,
   input slot_ref_t lanes_opbuf_result_ready_o,
@@ -32,6 +30,7 @@ module mpim_lanes_checker
 
   input logic              dispatch_valid,
   input logic              dispatch_b_vector,
+  input logic              dispatch_shared,
   input slot_ref_t         dispatch_a_ref,
   input slot_ref_t         dispatch_b_ref,
   input cmd_idx_t          dispatch_cmd,
@@ -77,84 +76,66 @@ module mpim_lanes_checker
     ));
   end
 
-  for (genvar reader = 0; reader < NumReaders; reader++) begin : g_read_stable
+  // reads answer exactly LaneReadLatency cycles later, and the last beat alone ends a b use
+  for (genvar reader = 0; reader < NumReaders; reader++) begin : g_read_latency
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lanes_opbuf_rd_valid_o[reader] && !opbuf_lanes_rd_ready_i[reader] |=>
-        lanes_opbuf_rd_valid_o[reader] && $stable(
-        lanes_opbuf_rd_o[reader]
-    ));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      since_reset_q >= SinceResetW'(BufReadLatency) |-> opbuf_lanes_rd_valid_i[reader] ==
+      since_reset_q >= SinceResetW'(LaneReadLatency) |-> opbuf_lanes_rd_valid_i[reader] ==
         $past(
-        lanes_opbuf_rd_valid_o[reader] && opbuf_lanes_rd_ready_i[reader], BufReadLatency
+        lanes_opbuf_rd_valid_o[reader], LaneReadLatency
     ));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lanes_opbuf_rd_valid_o[reader] |->
+      lanes_opbuf_rd_valid_o[reader] && (reader >= NumLaneSlices) |->
         lanes_opbuf_rd_o[reader].release_use == (reader == NumReaders - 1));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_rd_valid_o[reader] && lanes_opbuf_rd_o[reader].release_use |->
+        (reader == NumReaders - 1) || (reader == NumLaneSlices - 1));
   end
 
-  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_write_stable
+  // each slice starts on its beat as the data arrives
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_start
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lanes_opbuf_wr_valid_o[slice] && !opbuf_lanes_wr_ready_i[slice] |=>
-        lanes_opbuf_wr_valid_o[slice] && $stable(
-        lanes_opbuf_wr_o[slice]
-    ));
+      g_slice[slice].u_slice.start_valid_i |-> opbuf_lanes_rd_valid_i[slice]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_slice[slice].u_slice.start_valid_i && g_slice[slice].u_slice.start_b_vector_i
+        && !g_slice[slice].u_slice.start_shared_i |-> opbuf_lanes_rd_valid_i[NumLaneSlices+slice]);
   end
 
-  // queues never overflow or underflow
-  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice_queues
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_a_request.push_valid_i &&
-        !g_slice[slice].u_slice.u_a_request.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_b_request.push_valid_i &&
-        !g_slice[slice].u_slice.u_b_request.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_op.push_valid_i && !g_slice[slice].u_slice.u_op.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_a_data.push_valid_i &&
-        !g_slice[slice].u_slice.u_a_data.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_b_data.push_valid_i &&
-        !g_slice[slice].u_slice.u_b_data.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_result.push_valid_i &&
-        !g_slice[slice].u_slice.u_result.push_ready_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_written[slice].u_written.push_valid_i && !g_written[slice].u_written.push_ready_o));
+  // Requests reach the sub-banks two cycles after they leave the lanes, reads and writes
+  // alike, so no two requests of one cycle may name one sub-bank of one bank. A reader names
+  // the sub-bank of its beat, turned by two for a b slot.
+  localparam int unsigned NumRequests = NumReaders + NumLaneSlices;
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_a_request.pop_ready_i &&
-        !g_slice[slice].u_slice.u_a_request.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_b_request.pop_ready_i &&
-        !g_slice[slice].u_slice.u_b_request.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_op.pop_ready_i && !g_slice[slice].u_slice.u_op.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_a_data.pop_ready_i &&
-        !g_slice[slice].u_slice.u_a_data.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_b_data.pop_ready_i &&
-        !g_slice[slice].u_slice.u_b_data.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_slice[slice].u_slice.u_result.pop_ready_i &&
-        !g_slice[slice].u_slice.u_result.pop_valid_o));
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(g_written[slice].u_written.pop_ready_i && !g_written[slice].u_written.pop_valid_o));
+  logic [NumRequests-1:0] request_valid;
+  logic [NumRequests-1:0][PortIdxW+1:0] request_place;
+
+  always_comb begin
+    for (int unsigned reader = 0; reader < NumReaders; reader++) begin
+      request_valid[reader] = lanes_opbuf_rd_valid_o[reader];
+      request_place[reader] = {
+        lanes_opbuf_rd_o[reader].bank,
+        2'(lanes_opbuf_rd_o[reader].beat + ((reader >= NumLaneSlices) ? 3'd2 : 3'd0))
+      };
+    end
+    for (int unsigned slice = 0; slice < NumLaneSlices; slice++) begin
+      request_valid[NumReaders+slice] = lanes_opbuf_wr_valid_o[slice];
+      request_place[NumReaders+slice] = {
+        lanes_opbuf_wr_o[slice].bank, 2'(lanes_opbuf_wr_o[slice].beat)
+      };
+    end
   end
 
-  // fp lanes keep the operation queue order, run in lockstep and finish with the integer stage
+  for (genvar first = 0; first < NumRequests; first++) begin : g_clash
+    for (genvar second = first + 1; second < NumRequests; second++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(request_valid[first] && request_valid[second]
+          && (request_place[first] == request_place[second])))
+      else $error("lane requests %0d and %0d name one sub-bank", first, second);
+    end
+  end
+
+  // fp lanes run in lockstep and finish with the integer stage
   if (FpEnable) begin : g_fp_checks
     for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_slice_fp
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(g_slice[slice].u_slice.g_fp.u_active.push_valid_i &&
-          !g_slice[slice].u_slice.g_fp.u_active.push_ready_o));
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(g_slice[slice].u_slice.g_fp.u_active.pop_ready_i &&
-          !g_slice[slice].u_slice.g_fp.u_active.pop_valid_o));
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        g_slice[slice].u_slice.g_fp.u_active.count_o == g_slice[slice].u_slice.u_op.count_o);
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         g_slice[slice].u_slice.g_fp.pair_valid == '0 ||
           g_slice[slice].u_slice.g_fp.pair_valid == '1);
@@ -194,7 +175,8 @@ module mpim_lanes_checker
       lookup_dispatch_sector[1] == u_dispatch.sector_q);
 
   // scoreboard of dispatched sectors, every slice reads and writes them in dispatch order, the
-  // last b read of a sector alone carries release_use, and result-ready and flags keep the order
+  // last b read of a sector alone carries release_use, and result-ready and flags keep the order.
+  // A sector whose a and b name one slot has no b reads.
   localparam int unsigned RingSize = 1024;
   localparam int unsigned RingW = $clog2(RingSize);
 
@@ -230,7 +212,7 @@ module mpim_lanes_checker
       last_flags[ring(dispatched_q)] <= dispatch_last;
       cmds[ring(dispatched_q)] <= dispatch_cmd;
       dispatched_q <= dispatched_q + 1;
-      if (dispatch_b_vector) begin
+      if (dispatch_b_vector && !dispatch_shared) begin
         b_refs[ring(b_dispatched_q)] <= dispatch_b_ref;
         b_dispatched_q <= b_dispatched_q + 1;
       end
@@ -248,13 +230,14 @@ module mpim_lanes_checker
     logic b_expected;
     logic write_expected;
 
-    assign a_read = lanes_opbuf_rd_valid_o[slice] && opbuf_lanes_rd_ready_i[slice];
-    assign b_read = lanes_opbuf_rd_valid_o[BReader] && opbuf_lanes_rd_ready_i[BReader];
-    assign write = lanes_opbuf_wr_valid_o[slice] && opbuf_lanes_wr_ready_i[slice];
+    assign a_read = lanes_opbuf_rd_valid_o[slice];
+    assign b_read = lanes_opbuf_rd_valid_o[BReader];
+    assign write = lanes_opbuf_wr_valid_o[slice];
+    // slice 0 reads a sector in the cycle it is dispatched, before the scoreboard has it
     assign a_expected = is_expected(
         a_reads_q[slice],
-        dispatched_q,
-        a_refs[ring(
+        dispatched_q + longint'(dispatch_valid),
+        (a_reads_q[slice] == dispatched_q) ? dispatch_a_ref : a_refs[ring(
             a_reads_q[slice]
         )],
         lanes_opbuf_rd_o[slice].bank,
@@ -265,8 +248,8 @@ module mpim_lanes_checker
     );
     assign b_expected = is_expected(
         b_reads_q[slice],
-        b_dispatched_q,
-        b_refs[ring(
+        b_dispatched_q + longint'(dispatch_valid && dispatch_b_vector && !dispatch_shared),
+        (b_reads_q[slice] == b_dispatched_q) ? dispatch_b_ref : b_refs[ring(
             b_reads_q[slice]
         )],
         lanes_opbuf_rd_o[BReader].bank,

@@ -17,11 +17,9 @@ module mpim_opbuf_checker
 
   input logic      [ NumLaneReads-1:0] lanes_opbuf_rd_valid_i,
   input buf_rreq_t [ NumLaneReads-1:0] lanes_opbuf_rd_i,
-  input logic      [ NumLaneReads-1:0] opbuf_lanes_rd_ready_o,
   input logic      [ NumLaneReads-1:0] opbuf_lanes_rd_valid_o,
   input logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_i,
   input buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_i,
-  input logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_o,
 
   input logic         [NumPorts-1:0] wb_opbuf_lookup_valid_i,
   input slot_lookup_t [NumPorts-1:0] wb_opbuf_lookup_i,
@@ -38,35 +36,34 @@ module mpim_opbuf_checker
 
   default disable iff (!rst_ni);
 
-  // grants per bank and kind: lane a, lane b, result write, writeback read, writeback lookup
-  localparam int unsigned NumKinds = 5;
+  // grants per bank and kind: writeback read, writeback lookup
+  localparam int unsigned NumKinds = 2;
 
   logic [NumPorts-1:0][NumKinds-1:0][7:0] kind_grants;
 
   always_comb begin
     kind_grants = '0;
     for (int unsigned bank = 0; bank < NumPorts; bank++) begin
-      for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
-        if (opbuf_lanes_rd_ready_o[reader] && (lanes_opbuf_rd_i[reader].bank == port_idx_t'(bank)))
-        begin
-          kind_grants[bank][reader/NumLaneSlices] += 1'b1;
-        end
-      end
-      for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
-        if (opbuf_lanes_wr_ready_o[writer] && (lanes_opbuf_wr_i[writer].bank == port_idx_t'(bank)))
-        begin
-          kind_grants[bank][2] += 1'b1;
-        end
-      end
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (opbuf_wb_rd_ready_o[port] && (wb_opbuf_rd_i[port].bank == port_idx_t'(bank))) begin
-          kind_grants[bank][3] += 1'b1;
+          kind_grants[bank][0] += 1'b1;
         end
         if (opbuf_wb_lookup_ready_o[port] && (wb_opbuf_lookup_i[port].bank == port_idx_t'(bank)))
         begin
-          kind_grants[bank][4] += 1'b1;
+          kind_grants[bank][1] += 1'b1;
         end
       end
+    end
+  end
+
+  // answers to reads made before a reset are not expected after it
+  logic [7:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
     end
   end
 
@@ -86,21 +83,21 @@ module mpim_opbuf_checker
     else $error("bank %0d fill changed before it was taken", bank);
   end
 
-  // readies are grants, answers come at fixed latencies
+  // lane reads are never refused and answer at a fixed latency, writes name a beat of their own
   for (genvar reader = 0; reader < NumLaneReads; reader++) begin : g_lane_read
-    assert property (opbuf_lanes_rd_ready_o[reader] |-> lanes_opbuf_rd_valid_i[reader])
-    else $error("lane read %0d granted without a request", reader);
-    assert property (opbuf_lanes_rd_ready_o[reader]
-                     |-> ##BufReadLatency opbuf_lanes_rd_valid_o[reader])
-    else $error("lane read %0d data missing", reader);
-    assert property (opbuf_lanes_rd_valid_o[reader]
-                     |-> $past(opbuf_lanes_rd_ready_o[reader], BufReadLatency))
-    else $error("lane read %0d data without a grant", reader);
+    assert property (since_reset_q >= 8'(LaneReadLatency)
+                     |-> opbuf_lanes_rd_valid_o[reader]
+                         == $past(lanes_opbuf_rd_valid_i[reader], LaneReadLatency))
+    else $error("lane read %0d data not at the lane read latency", reader);
+    assert property (lanes_opbuf_rd_valid_i[reader]
+                     |-> lanes_opbuf_rd_i[reader].beat == beat_idx_t'(reader % NumLaneSlices))
+    else $error("lane read %0d names a beat of another slice", reader);
   end
 
   for (genvar writer = 0; writer < NumLaneSlices; writer++) begin : g_lane_write
-    assert property (opbuf_lanes_wr_ready_o[writer] |-> lanes_opbuf_wr_valid_i[writer])
-    else $error("lane write %0d granted without a request", writer);
+    assert property (lanes_opbuf_wr_valid_i[writer]
+                     |-> lanes_opbuf_wr_i[writer].beat == beat_idx_t'(writer))
+    else $error("lane write %0d names a beat of another slice", writer);
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_lookup

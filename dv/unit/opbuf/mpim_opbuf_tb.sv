@@ -7,7 +7,7 @@ module mpim_opbuf_tb;
   parameter int unsigned SlotReserve = 2;
   parameter int unsigned NumCycles = 20000;
   parameter int unsigned Seed = 1;
-  // read grant to result write of one beat in the congruent stream
+  // operand read to result write of one beat in the congruent stream, as in the lanes
   parameter int unsigned StreamLatency = 15;
 
   localparam int NumBanks = NumPorts;
@@ -54,12 +54,15 @@ module mpim_opbuf_tb;
   slot_lookup_rsp_t [              1:0] lane_lookup_rsp;
   logic             [ NumLaneReads-1:0] lane_rd_valid;
   buf_rreq_t        [ NumLaneReads-1:0] lane_rd;
-  logic             [ NumLaneReads-1:0] lane_rd_ready;
   logic             [ NumLaneReads-1:0] lane_rd_rvalid;
   beat_data_t       [ NumLaneReads-1:0] lane_rd_data;
   logic             [NumLaneSlices-1:0] lane_wr_valid;
   buf_wreq_t        [NumLaneSlices-1:0] lane_wr;
-  logic             [NumLaneSlices-1:0] lane_wr_ready;
+  // lane requests of the previous cycle, which reach the banks in this one
+  logic             [ NumLaneReads-1:0] lane_rd_prev_valid;
+  buf_rreq_t        [ NumLaneReads-1:0] lane_rd_prev;
+  logic             [NumLaneSlices-1:0] lane_wr_prev_valid;
+  buf_wreq_t        [NumLaneSlices-1:0] lane_wr_prev;
   logic                                 result_ready_valid;
   slot_ref_t                            result_ready;
   logic             [     NumPorts-1:0] wb_lookup_valid;
@@ -99,12 +102,10 @@ module mpim_opbuf_tb;
     .opbuf_lanes_lookup_rsp_o(lane_lookup_rsp),
     .lanes_opbuf_rd_valid_i(lane_rd_valid),
     .lanes_opbuf_rd_i(lane_rd),
-    .opbuf_lanes_rd_ready_o(lane_rd_ready),
     .opbuf_lanes_rd_valid_o(lane_rd_rvalid),
     .opbuf_lanes_rd_data_o(lane_rd_data),
     .lanes_opbuf_wr_valid_i(lane_wr_valid),
     .lanes_opbuf_wr_i(lane_wr),
-    .opbuf_lanes_wr_ready_o(lane_wr_ready),
     .lanes_opbuf_result_ready_valid_i(result_ready_valid),
     .lanes_opbuf_result_ready_i(result_ready),
     .wb_opbuf_lookup_valid_i(wb_lookup_valid),
@@ -204,7 +205,7 @@ module mpim_opbuf_tb;
   int seen_key_reuse;
   int seen_fill_backpressure;
   int seen_fill_blocked;
-  int seen_fill_behind_wb;
+  int seen_wb_behind_fill;
   int seen_wb_withdrawn;
   int seen_wb_moved;
   int seen_flush;
@@ -260,6 +261,7 @@ module mpim_opbuf_tb;
       end
       model_last_freed_key[bank] = -1;
       model_skid[bank].delete();
+      for (int sub = 0; sub < NumSubBanks; sub++) lane_sub_used[bank][sub] = 1'b0;
       fill_hold[bank] = 1'b0;
       wb_last[bank] = -1;
       wb_reserved[bank] = -1;
@@ -271,6 +273,10 @@ module mpim_opbuf_tb;
     end
     flush_sel = -1;
     flush_quiet = 0;
+    lane_rd_prev_valid = '0;
+    lane_rd_prev = '0;
+    lane_wr_prev_valid = '0;
+    lane_wr_prev = '0;
     for (int reader = 0; reader < NumReaders; reader++) begin
       read_expect[reader].delete();
     end
@@ -309,6 +315,12 @@ module mpim_opbuf_tb;
   int held_slots[NumBanks][$];
   bit release_requested[NumBanks*NumSlots];
   bit wb_claimed[NumBanks*NumSlots];
+  // beats and releases of lane reads still on their way to the banks
+  int pending_read[NumBanks*NumSlots];
+  bit pending_release[NumBanks*NumSlots];
+  bit pending_access[NumBanks*NumSlots];
+  // sub-banks named by this cycle's lane requests, which the lanes keep apart
+  bit lane_sub_used[NumBanks][NumSubBanks];
 
   function automatic int key_cmd(int key);
     return (key % KeysPerOperand) / NumRounds;
@@ -331,6 +343,25 @@ module mpim_opbuf_tb;
     for (int ref_id = 0; ref_id < NumBanks * NumSlots; ref_id++) begin
       release_requested[ref_id] = 1'b0;
       wb_claimed[ref_id] = 1'b0;
+      pending_read[ref_id] = 0;
+      pending_release[ref_id] = 1'b0;
+      pending_access[ref_id] = 1'b0;
+    end
+    for (int reader = 0; reader < NumLaneReads; reader++) begin
+      if (lane_rd_prev_valid[reader]) begin
+        int ref_id = int'(lane_rd_prev[reader].bank) * NumSlots + int'(lane_rd_prev[reader].slot);
+        pending_read[ref_id] |= 1 << lane_rd_prev[reader].beat;
+        pending_release[ref_id] |= lane_rd_prev[reader].release_use;
+        pending_access[ref_id] = 1'b1;
+      end
+    end
+    for (int writer = 0; writer < NumLaneSlices; writer++) begin
+      if (lane_wr_prev_valid[writer]) begin
+        pending_access[int'(lane_wr_prev[writer].bank) * NumSlots + int'(lane_wr_prev[writer].slot)] = 1'b1;
+      end
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int sub = 0; sub < NumSubBanks; sub++) lane_sub_used[bank][sub] = 1'b0;
     end
     for (int port = 0; port < NumPorts; port++) begin
       if (wb_claim[port] >= 0) wb_claimed[wb_claim[port]] = 1'b1;
@@ -354,9 +385,11 @@ module mpim_opbuf_tb;
           end
           // b slots are read by the b readers only, and never hold results
           SlotSourceValid: begin
-            lane_read_cands[model_shift[bank][slot]].push_back(ref_id);
+            if (!pending_release[ref_id]) begin
+              lane_read_cands[model_shift[bank][slot]].push_back(ref_id);
+            end
             if (model_role[bank][slot] == RoleResult) begin
-              if (model_written[bank][slot] == AllBeats) begin
+              if (model_written[bank][slot] == AllBeats && !pending_access[ref_id]) begin
                 result_cands.push_back(ref_id);
               end else begin
                 write_cands.push_back(ref_id);
@@ -379,30 +412,29 @@ module mpim_opbuf_tb;
     return list[$urandom_range(list.size()-1)];
   endfunction
 
-  // a lane consumer reads unread beats first and releases with the last one
-  function automatic buf_rreq_t consumer_read(int ref_id, bit may_release);
+  // lane reader k reads beat k, and the read that completes the slot releases it
+  function automatic buf_rreq_t consumer_read(int ref_id, int beat, bit may_release);
     buf_rreq_t request;
     int bank = ref_id / NumSlots;
     int slot = ref_id % NumSlots;
-    int beat = $urandom_range(Beats - 1);
-    if (may_release && chance(80)) begin
-      for (int probe = 0; probe < Beats; probe++) begin
-        if (!model_read[bank][slot][(beat+probe)%Beats]) begin
-          beat = (beat + probe) % Beats;
-          break;
-        end
-      end
-    end
     request.bank = port_idx_t'(bank);
     request.slot = slot_idx_t'(slot);
     request.beat = beat_idx_t'(beat);
-    // one release request per slot and cycle, or two grants would free it twice
-    request.release_use = may_release && ((model_read[bank][slot] | (1 << beat)) == AllBeats)
-                       && !release_requested[ref_id];
+    // one release request per slot, or two reads would free it twice
+    request.release_use = may_release
+        && ((model_read[bank][slot] | pending_read[ref_id] | (1 << beat)) == AllBeats)
+        && !release_requested[ref_id];
     if (request.release_use) begin
       release_requested[ref_id] = 1'b1;
     end
     return request;
+  endfunction
+
+  // a sub-bank takes one lane request per cycle
+  function automatic bit lane_sub_take(int bank, int sub);
+    if (lane_sub_used[bank][sub]) return 1'b0;
+    lane_sub_used[bank][sub] = 1'b1;
+    return 1'b1;
   endfunction
 
   function automatic slot_lookup_t random_lookup();
@@ -553,11 +585,13 @@ module mpim_opbuf_tb;
       lane_wr[writer] = '0;
       if (write_cands.size() != 0 && chance(rate_write)) begin
         int ref_id = pick(write_cands);
-        lane_wr_valid[writer] = 1'b1;
-        lane_wr[writer].bank  = port_idx_t'(ref_id / NumSlots);
-        lane_wr[writer].slot  = slot_idx_t'(ref_id % NumSlots);
-        lane_wr[writer].beat  = beat_idx_t'($urandom_range(Beats - 1));
-        lane_wr[writer].data  = random_beat();
+        if (lane_sub_take(ref_id / NumSlots, writer % NumSubBanks)) begin
+          lane_wr_valid[writer] = 1'b1;
+          lane_wr[writer].bank  = port_idx_t'(ref_id / NumSlots);
+          lane_wr[writer].slot  = slot_idx_t'(ref_id % NumSlots);
+          lane_wr[writer].beat  = beat_idx_t'(writer);
+          lane_wr[writer].data  = random_beat();
+        end
       end
     end
 
@@ -565,6 +599,7 @@ module mpim_opbuf_tb;
     result_ready = '0;
     if (result_cands.size() != 0 && chance(50)) begin
       int ref_id = pick(result_cands);
+      // result_cands leave out slots that a lane request of the last cycle still reaches
       result_ready_valid = 1'b1;
       result_ready.bank  = port_idx_t'(ref_id / NumSlots);
       result_ready.slot  = slot_idx_t'(ref_id % NumSlots);
@@ -577,10 +612,12 @@ module mpim_opbuf_tb;
         int ref_id = pick(lane_read_cands[reader/NumLaneSlices]);
         int bank = ref_id / NumSlots;
         int slot = ref_id % NumSlots;
+        int beat = reader % NumLaneSlices;
         // a slot named in this cycle's result-ready is no longer a lane source
-        if (!(result_ready_valid && int'(result_ready.bank) == bank && int'(result_ready.slot) == slot)) begin
+        if (!(result_ready_valid && int'(result_ready.bank) == bank && int'(result_ready.slot) == slot)
+            && lane_sub_take(bank, sub_of(bank, slot, beat))) begin
           lane_rd_valid[reader] = 1'b1;
-          lane_rd[reader] = consumer_read(ref_id, model_role[bank][slot] == RoleSource);
+          lane_rd[reader] = consumer_read(ref_id, beat, model_role[bank][slot] == RoleSource);
         end
       end
     end
@@ -674,6 +711,7 @@ module mpim_opbuf_tb;
     int free_before[NumBanks];
     int lane_taken[NumBanks][NumSubBanks];
     int head_sub[NumBanks];
+    int fill_sub_taken[NumBanks];
 
     for (int bank = 0; bank < NumBanks; bank++) begin
       releases_per_bank[bank] = 0;
@@ -736,89 +774,55 @@ module mpim_opbuf_tb;
       flush_sel = -1;
     end
 
-    // lane accesses: one per port kind and bank, write then a then b on a sub-bank, none on
-    // the sub-bank reserved for the writeback
+    // lane requests of the previous cycle take their sub-banks now, ahead of fills and the
+    // writeback
     for (int bank = 0; bank < NumBanks; bank++) begin
-      int wanted[3] = '{0, 0, 0};
-      int granted[3] = '{0, 0, 0};
-      int granted_sub[3] = '{-1, -1, -1};
-      bit wanted_owned[3] = '{0, 0, 0};
+      int kind_count[2] = '{0, 0};
       for (int sub = 0; sub < NumSubBanks; sub++) lane_taken[bank][sub] = 0;
       for (int writer = 0; writer < NumLaneSlices; writer++) begin
-        if (lane_wr_valid[writer] && int'(lane_wr[writer].bank) == bank) begin
-          wanted[0]++;
-          if (sub_of(bank, int'(lane_wr[writer].slot), int'(lane_wr[writer].beat))
-              == wb_owned[bank]) begin
-            wanted_owned[0] = 1'b1;
-          end
-          if (lane_wr_ready[writer]) begin
-            granted[0]++;
-            granted_sub[0] = sub_of(bank, int'(lane_wr[writer].slot), int'(lane_wr[writer].beat));
-          end
+        if (lane_wr_prev_valid[writer] && int'(lane_wr_prev[writer].bank) == bank) begin
+          lane_taken[bank][sub_of(bank, int'(lane_wr_prev[writer].slot), writer)]++;
         end
       end
       for (int reader = 0; reader < NumLaneReads; reader++) begin
-        int kind = 1 + reader / NumLaneSlices;
-        if (lane_rd_valid[reader] && int'(lane_rd[reader].bank) == bank) begin
-          wanted[kind]++;
-          if (sub_of(bank, int'(lane_rd[reader].slot), int'(lane_rd[reader].beat))
-              == wb_owned[bank]) begin
-            wanted_owned[kind] = 1'b1;
-          end
-          if (lane_rd_ready[reader]) begin
-            granted[kind]++;
-            granted_sub[kind] = sub_of(bank, int'(lane_rd[reader].slot), int'(lane_rd[reader].beat));
-          end
+        if (lane_rd_prev_valid[reader] && int'(lane_rd_prev[reader].bank) == bank) begin
+          lane_taken[bank][sub_of(bank, int'(lane_rd_prev[reader].slot), reader % NumLaneSlices)]++;
+          kind_count[reader/NumLaneSlices]++;
         end
       end
-      if (wanted[1] > 1 || wanted[2] > 1) seen_port_conflict++;
-      if (wanted_owned[0] || wanted_owned[1] || wanted_owned[2]) seen_class_conflict++;
-      check(granted[0] <= 1 && granted[1] <= 1 && granted[2] <= 1,
-            $sformatf("bank %0d lane grants write %0d a %0d b %0d", bank, granted[0], granted[1],
-                      granted[2]));
-      check(granted[0] != 0 || wanted[0] == 0 || wanted_owned[0],
-            $sformatf("bank %0d lane write port idle", bank));
-      check(granted[1] != 0 || wanted[1] == 0 || wanted[0] != 0 || wanted_owned[1],
-            $sformatf("bank %0d lane a port idle", bank));
-      check(granted[2] != 0 || wanted[2] == 0 || wanted[0] != 0 || wanted[1] != 0
-              || wanted_owned[2],
-            $sformatf("bank %0d lane b port idle", bank));
-      for (int kind = 0; kind < 3; kind++) begin
-        if (granted[kind] != 0) begin
-          check(granted_sub[kind] != wb_owned[bank], $sformatf(
-                "bank %0d lane port %0d took sub-bank %0d reserved for the writeback", bank, kind,
-                granted_sub[kind]));
-          check(lane_taken[bank][granted_sub[kind]] == 0, $sformatf(
-                "bank %0d sub-bank %0d granted to two lane ports", bank, granted_sub[kind]));
-          lane_taken[bank][granted_sub[kind]] = 1;
-        end
+      if (kind_count[0] > 1 || kind_count[1] > 1) seen_port_conflict++;
+      for (int sub = 0; sub < NumSubBanks; sub++) begin
+        check(lane_taken[bank][sub] <= 1, $sformatf("bank %0d sub-bank %0d named by %0d lane requests",
+                                                    bank, sub, lane_taken[bank][sub]));
       end
     end
 
     // lane result writes
     for (int writer = 0; writer < NumLaneSlices; writer++) begin
-      if (lane_wr_ready[writer]) begin
-        int bank = int'(lane_wr[writer].bank);
-        int slot = int'(lane_wr[writer].slot);
-        model_data[bank][slot][lane_wr[writer].beat] = lane_wr[writer].data;
-        model_written[bank][slot] |= 1 << lane_wr[writer].beat;
+      if (lane_wr_prev_valid[writer]) begin
+        int bank = int'(lane_wr_prev[writer].bank);
+        int slot = int'(lane_wr_prev[writer].slot);
+        model_data[bank][slot][lane_wr_prev[writer].beat] = lane_wr_prev[writer].data;
+        model_written[bank][slot] |= 1 << lane_wr_prev[writer].beat;
       end
     end
 
-    // the buffered fill at the head takes its sub-bank unless a lane access or the writeback
-    // reservation has it
+    // the buffered fill at the head takes its sub-bank unless a lane access has it
     for (int bank = 0; bank < NumBanks; bank++) begin
       head_sub[bank] = -1;
+      fill_sub_taken[bank] = -1;
       if (model_skid[bank].size() != 0) begin
         fill_entry_t head = model_skid[bank][0];
+        head_sub[bank] = sub_of(bank, head.slot, head.beat);
+        // the writeback gives way to the head's claim even when a flush drops the head now
+        if (lane_taken[bank][head_sub[bank]] == 0) begin
+          fill_sub_taken[bank] = head_sub[bank];
+        end
         if (head.killed) begin
           void'(model_skid[bank].pop_front());
         end else begin
-          head_sub[bank] = sub_of(bank, head.slot, head.beat);
           if (lane_taken[bank][head_sub[bank]] != 0) begin
             seen_fill_blocked++;
-          end else if (head_sub[bank] == wb_owned[bank]) begin
-            seen_fill_behind_wb++;
           end else begin
             void'(model_skid[bank].pop_front());
             model_data[bank][head.slot][head.beat] = head.data;
@@ -834,10 +838,13 @@ module mpim_opbuf_tb;
       end
     end
 
-    // writeback reads, granted only to the reserved port on the reserved sub-bank
+    // writeback reads, granted only to the reserved port on the reserved sub-bank, when neither
+    // a lane access nor the fill takes it
     for (int bank = 0; bank < NumBanks; bank++) begin
       int next_reserved = -1;
       int next_owned = -1;
+      bit owned_free = (wb_owned[bank] >= 0) && (lane_taken[bank][wb_owned[bank]] == 0)
+                    && (fill_sub_taken[bank] != wb_owned[bank]);
       if (wb_reserved[bank] >= 0) begin
         int port = wb_reserved[bank];
         if (!wb_rd_valid[port] || int'(wb_rd[port].bank) != bank) begin
@@ -845,12 +852,16 @@ module mpim_opbuf_tb;
         end else if (sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat))
                      != wb_owned[bank]) begin
           seen_wb_moved++;
+        end else if (lane_taken[bank][wb_owned[bank]] != 0) begin
+          seen_class_conflict++;
+        end else if (fill_sub_taken[bank] == wb_owned[bank]) begin
+          seen_wb_behind_fill++;
         end
       end
       for (int port = 0; port < NumPorts; port++) begin
         if (wb_rd_valid[port] && int'(wb_rd[port].bank) == bank) begin
           int sub = sub_of(bank, int'(wb_rd[port].slot), int'(wb_rd[port].beat));
-          bit expected = (port == wb_reserved[bank]) && (sub == wb_owned[bank]);
+          bit expected = (port == wb_reserved[bank]) && (sub == wb_owned[bank]) && owned_free;
           check(wb_rd_ready[port] == expected, $sformatf(
                 "bank %0d writeback read %0d ready %0b, expected %0b (reserved %0d, sub-bank %0d)",
                 bank, port, wb_rd_ready[port], expected, wb_reserved[bank], wb_owned[bank]));
@@ -874,8 +885,8 @@ module mpim_opbuf_tb;
 
     // reads, data as of the grant
     for (int reader = 0; reader < NumReaders; reader++) begin
-      bit granted = (reader < NumLaneReads) ? lane_rd_ready[reader] : wb_rd_ready[reader-NumLaneReads];
-      buf_rreq_t request = (reader < NumLaneReads) ? lane_rd[reader] : wb_rd[reader-NumLaneReads];
+      bit granted = (reader < NumLaneReads) ? lane_rd_prev_valid[reader] : wb_rd_ready[reader-NumLaneReads];
+      buf_rreq_t request = (reader < NumLaneReads) ? lane_rd_prev[reader] : wb_rd[reader-NumLaneReads];
       if (granted) begin
         read_expect_t entry;
         int bank = int'(request.bank);
@@ -898,8 +909,8 @@ module mpim_opbuf_tb;
 
     // releases
     for (int reader = 0; reader < NumReaders; reader++) begin
-      bit granted = (reader < NumLaneReads) ? lane_rd_ready[reader] : wb_rd_ready[reader-NumLaneReads];
-      buf_rreq_t request = (reader < NumLaneReads) ? lane_rd[reader] : wb_rd[reader-NumLaneReads];
+      bit granted = (reader < NumLaneReads) ? lane_rd_prev_valid[reader] : wb_rd_ready[reader-NumLaneReads];
+      buf_rreq_t request = (reader < NumLaneReads) ? lane_rd_prev[reader] : wb_rd[reader-NumLaneReads];
       if (granted && request.release_use) begin
         releases_per_bank[int'(request.bank)]++;
         release_use(int'(request.bank), int'(request.slot));
@@ -958,6 +969,11 @@ module mpim_opbuf_tb;
         fill_hold[bank] = 1'b0;
       end
     end
+
+    lane_rd_prev_valid = lane_rd_valid;
+    lane_rd_prev = lane_rd;
+    lane_wr_prev_valid = lane_wr_valid;
+    lane_wr_prev = lane_wr;
   endtask
 
   // answers due this cycle, exact latency and contents
@@ -1036,14 +1052,15 @@ module mpim_opbuf_tb;
   endtask
 
   // A and B congruent: slice k reads beat k of sector t - k from one bank at cycle t, and writes
-  // it back into the A slot a fixed latency later
-  task automatic congruent_stream(int latency, output int refused);
+  // it back into the A slot a fixed latency later. The lanes issue such a stream without
+  // bubbles, so its requests must never name one sub-bank twice.
+  task automatic congruent_stream(int latency, output int clashes);
     int sectors = NumBanks * (NumSlots / 2);
     int a_slot[] = new[sectors];
     int b_slot[] = new[sectors];
     bit filled;
 
-    refused = 0;
+    clashes = 0;
     directed = 1'b1;
     in_reset(3);
     check_answers();
@@ -1109,18 +1126,28 @@ module mpim_opbuf_tb;
           lane_wr[slice].data = random_beat();
         end
       end
-      #1;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int sub = 0; sub < NumSubBanks; sub++) lane_sub_used[bank][sub] = 1'b0;
+      end
       for (int reader = 0; reader < NumLaneReads; reader++) begin
-        if (lane_rd_valid[reader] && !lane_rd_ready[reader]) refused++;
+        if (lane_rd_valid[reader]
+            && !lane_sub_take(int'(lane_rd[reader].bank),
+                              (reader + ((reader >= NumLaneSlices) ? 2 : 0)) % NumSubBanks)) begin
+          clashes++;
+        end
       end
       for (int writer = 0; writer < NumLaneSlices; writer++) begin
-        if (lane_wr_valid[writer] && !lane_wr_ready[writer]) refused++;
+        if (lane_wr_valid[writer]
+            && !lane_sub_take(int'(lane_wr[writer].bank), writer % NumSubBanks)) begin
+          clashes++;
+        end
       end
+      #1;
       #0 step();
     end
 
     drive_idle();
-    repeat (BufReadLatency + 2) step();
+    repeat (LaneReadLatency + 2) step();
     directed = 1'b0;
   endtask
 
@@ -1572,43 +1599,40 @@ module mpim_opbuf_tb;
       #1;
     end
 
-    // the b mapping keeps a congruent stream conflict-free for an odd write latency only
+    // the b mapping keeps a congruent stream free of clashes at the lanes' write distance
     if (NumBanks >= NumLaneSlices) begin
-      int refused_odd;
-      int refused_even;
-      congruent_stream(StreamLatency, refused_odd);
-      congruent_stream(StreamLatency + 1, refused_even);
-      check(refused_odd == 0, $sformatf(
-            "congruent stream at latency %0d refused %0d accesses", StreamLatency, refused_odd));
-      check(refused_even > 0, "congruent stream at an even latency found no conflict");
-      $display("congruent stream: latency %0d refused %0d, latency %0d refused %0d",
-               StreamLatency, refused_odd, StreamLatency + 1, refused_even);
+      int clashes;
+      congruent_stream(StreamLatency, clashes);
+      check(clashes == 0, $sformatf(
+            "congruent stream at latency %0d named a sub-bank twice %0d times", StreamLatency,
+            clashes));
+      $display("congruent stream: latency %0d, %0d clashes", StreamLatency, clashes);
     end
 
     link_cases();
 
     check(seen_fill_backpressure > 0, "fill backpressure not exercised");
     check(seen_fill_blocked > 0, "fill behind a lane access not exercised");
-    check(seen_fill_behind_wb > 0, "fill behind the writeback reservation not exercised");
+    check(seen_wb_behind_fill > 0, "writeback behind a fill not exercised");
     check(seen_wb_withdrawn > 0, "withdrawn writeback reservation not exercised");
     check(seen_wb_moved > 0, "writeback request off its reserved sub-bank not exercised");
     check(seen_flush > 0, "flush not exercised");
     check(seen_flush_kill > 0, "flush of a buffered fill not exercised");
-    check(seen_port_conflict > 0, "two lane requests for one bank port not exercised");
+    check(seen_port_conflict > 0, "two lane reads of one kind in one bank not exercised");
     check(seen_full_refusal > 0, "full bank refusal not exercised");
     check(seen_reserve_refusal > 0, "reserve refusal not exercised");
     check(seen_reserve_grant > 0, "reserve grant not exercised");
     check(seen_multi_free > 0, "several releases in one bank not exercised");
     check(seen_lookup_hit > 0, "lookup hit not exercised");
-    check(seen_class_conflict > 0, "read class conflict not exercised");
+    check(seen_class_conflict > 0, "writeback behind a lane access not exercised");
     check(seen_key_reuse > 0, "key reuse bank_sector two cycles of its release not exercised");
     $display(
         "scenarios: full %0d reserve-refused %0d reserve-granted %0d multi-free %0d hits %0d conflicts %0d reuse %0d",
         seen_full_refusal, seen_reserve_refusal, seen_reserve_grant, seen_multi_free,
         seen_lookup_hit, seen_class_conflict, seen_key_reuse);
     $display(
-        "fills: backpressure %0d blocked %0d, behind writeback %0d, flushes %0d killed %0d, port conflicts %0d",
-        seen_fill_backpressure, seen_fill_blocked, seen_fill_behind_wb, seen_flush,
+        "fills: backpressure %0d blocked %0d, writeback behind fill %0d, flushes %0d killed %0d, port conflicts %0d",
+        seen_fill_backpressure, seen_fill_blocked, seen_wb_behind_fill, seen_flush,
         seen_flush_kill, seen_port_conflict);
     $display("writeback reservations: withdrawn %0d, request moved %0d", seen_wb_withdrawn,
              seen_wb_moved);
