@@ -458,7 +458,7 @@ review cases of that amendment.
      - Registered lane grants: ADD C1 with A on port 0, then ADD C2 with A on port 26. Slice 0's C2 sector 0 and slice 6's C1 sector 58 meet on bank 26. The refusal reaches slice 0 after it has issued sectors 1 and 2, so a replay reorders operands, and discarding and reissuing costs about 12% of lane cycles at random command boundaries.
      - high
      - No grants for lane accesses. The lanes' issue stage checks the next sector's A, B and result banks against the sectors issued in the last 21 cycles and inserts a bubble on a clash, so a bank never refuses a lane access. Lane requests are registered on their way to the banks. Lane accesses come first in a sub-bank, then fills, then writeback reads.
-     - ``target_lanes`` (random and 8 KiB aligned bases), lanes checker (no two lane requests of a cycle name one sub-bank), bank checker, ``make test-opbuf`` (congruent stream). A directed stream whose bases clash at every command boundary is to be added.
+     - Lanes checker (no two lane requests of a cycle name one sub-bank) and bank checker in the four-port tests, ``make test-opbuf`` (congruent stream without a clash). ``target_lanes`` (random and 8 KiB aligned bases) has not been run on this RTL. A directed stream whose bases clash at every command boundary is to be added.
    * - AR9
      - FADD D = X + Y, then FMUL E = D × D. Both sources of every E sector link to one slot, so beat k of A and of B is the same word of one single-port sub-bank, and no beat-to-sub-bank mapping separates them.
      - medium

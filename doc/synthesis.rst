@@ -67,14 +67,16 @@ Unit                    Cells     Slack    Worst path
                                            lane-link change
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
                                            tree, before the lane-link change
-``mpim_opbuf_bank``     63,504    +34.9    link request into the free count
+``mpim_opbuf_bank``     59,485    -142.0   link request into the free count
 (one of 32)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
-``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum
+``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum,
+                                           before the conflict-free lane access
 ``mpim_opbuf``          2,726,348 -430.2   a lane result-write request through a
                                            bank to a lane read ready (input to
-                                           output)
+                                           output), before the conflict-free
+                                           lane access
 ======================= ========= ======== ========================================
 
 Rows marked "before" were run on the RTL before the named change of the
@@ -86,15 +88,24 @@ mask).
 
 The lanes' done pointer took the sequencer's head in the cycle it moved
 (-66.8 ps into the done pointer), and the head is now taken one cycle
-late. In the whole buffer the writeback read ready no longer waits for the
-lane requests (-491.4 ps before). The lane readies still fail. On the
-RTL before the lane-link change the worst path was -350.1 ps, of which
-about 450 ps was the lane request field driving the 32 banks unbuffered,
-324 ps the bank and 273 ps the OR of the 32 bank grants. On the landed RTL
-the same input reaches the bank pins with no logic at -280.5 ps, so most
-of the -430.2 ps is unbuffered fanout that a placed design would buffer,
-but the path would still fail without a register stage. The
-register-to-register paths of the buffer have +551.7 ps.
+late.
+
+The buffer no longer grants lane accesses. The lanes place them without
+clashes, the buffer registers them on their way to the banks, and no lane
+ready exists, so the -430.2 ps path of the earlier run is gone from the
+RTL. The whole-buffer and lanes runs have not been repeated on this RTL,
+so the two rows above are from the earlier RTL. A bank run of the same
+change before the fill claim (below) failed by 340.1 ps from the flush
+input through the fill's flush kill to the writeback read ready. The
+writeback now gives way to the fill head's claim, which leaves out the
+kill, and in the bank run on the committed RTL the writeback grant has
++172.1 ps from registers and +129.7 ps from the lane request inputs. The
+worst bank path is the link check of the slot table, whose RTL did not
+change, at -142.0 ps against +34.9 ps in the earlier run, and the link
+request to ``link_ok`` has -3.4 ps. The cause of that change was not
+found. In the earlier trial of registered lane readies the writeback read
+ready of the whole buffer was left at -185.9 ps, and that path is not
+changed here, so it is expected to remain.
 
 The block runs of both builds have not been completed. The whole-buffer
 run reads 2.4 million cells and takes about 50 minutes of synthesis, and
