@@ -137,12 +137,10 @@ module mpim_engine_formal
   slot_lookup_rsp_t [1:0] opbuf_lanes_lookup_rsp;
   logic [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid;
   buf_rreq_t [2*NumLaneSlices-1:0] lanes_opbuf_rd;
-  logic [2*NumLaneSlices-1:0] opbuf_lanes_rd_ready;
   logic [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid;
   beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data;
   logic [NumLaneSlices-1:0] lanes_opbuf_wr_valid;
   buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr;
-  logic [NumLaneSlices-1:0] opbuf_lanes_wr_ready;
   logic lanes_opbuf_result_ready_valid;
   slot_ref_t lanes_opbuf_result_ready;
 
@@ -294,12 +292,10 @@ module mpim_engine_formal
       .opbuf_lanes_lookup_rsp_o(opbuf_lanes_lookup_rsp),
       .lanes_opbuf_rd_valid_i(lanes_opbuf_rd_valid),
       .lanes_opbuf_rd_i(lanes_opbuf_rd),
-      .opbuf_lanes_rd_ready_o(opbuf_lanes_rd_ready),
       .opbuf_lanes_rd_valid_o(opbuf_lanes_rd_valid),
       .opbuf_lanes_rd_data_o(opbuf_lanes_rd_data),
       .lanes_opbuf_wr_valid_i(lanes_opbuf_wr_valid),
       .lanes_opbuf_wr_i(lanes_opbuf_wr),
-      .opbuf_lanes_wr_ready_o(opbuf_lanes_wr_ready),
       .lanes_opbuf_result_ready_valid_i(lanes_opbuf_result_ready_valid),
       .lanes_opbuf_result_ready_i(lanes_opbuf_result_ready),
       .wb_opbuf_lookup_valid_i(wb_opbuf_lookup_valid),
@@ -333,12 +329,10 @@ module mpim_engine_formal
       .opbuf_lanes_lookup_rsp_i(opbuf_lanes_lookup_rsp),
       .lanes_opbuf_rd_valid_o(lanes_opbuf_rd_valid),
       .lanes_opbuf_rd_o(lanes_opbuf_rd),
-      .opbuf_lanes_rd_ready_i(opbuf_lanes_rd_ready),
       .opbuf_lanes_rd_valid_i(opbuf_lanes_rd_valid),
       .opbuf_lanes_rd_data_i(opbuf_lanes_rd_data),
       .lanes_opbuf_wr_valid_o(lanes_opbuf_wr_valid),
       .lanes_opbuf_wr_o(lanes_opbuf_wr),
-      .opbuf_lanes_wr_ready_i(opbuf_lanes_wr_ready),
       .lanes_opbuf_result_ready_valid_o(lanes_opbuf_result_ready_valid),
       .lanes_opbuf_result_ready_o(lanes_opbuf_result_ready),
       .lanes_seq_flags_valid_o(lanes_seq_flags_valid),

@@ -21,13 +21,11 @@ module mpim_lanes_formal
 
     output logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_o,
     output buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_o,
-    input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_ready_i,
     input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_i,
     input  beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_i,
 
     output logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_o,
     output buf_wreq_t [NumLaneSlices-1:0] lanes_opbuf_wr_o,
-    input  logic      [NumLaneSlices-1:0] opbuf_lanes_wr_ready_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic      lanes_opbuf_result_ready_valid_o,
