@@ -529,9 +529,14 @@ waiting writes, as the read hold table holds four reads, or the owed
 sectors of a 1 KiB write. Each entry is one sector of flops, so the bound
 is set by area. Later host accesses still compare against the whole range
 of a waiting write, so an access that meets only an already written piece
-waits for the whole write. A read that
-follows a descriptor still in the write path waits until that descriptor
-has been handed to the sequencer or refused.
+waits for the whole write.
+
+The write accept stage keeps the destination range of every descriptor
+from its acceptance until it has been handed to the sequencer or refused
+(at most three). A read that follows such a descriptor waits in its accept
+stage for the hand-off only when its range meets one of those
+destinations, and otherwise leaves the accept stage at once, because its
+hazard check then has nothing to find in the new command.
 
 The host port keeps the command ranges of every descriptor it hands over
 at the entry given by its own count of handed descriptors, so a command
