@@ -20,6 +20,7 @@ rtl/mpim_seq_accept.sv
 rtl/mpim_seq_record.sv
 rtl/mpim_seq_overlap.sv
 rtl/mpim_seq_drain.sv
+rtl/mpim_seq_release.sv
 rtl/mpim_sequencer.sv
 rtl/mpim_min_tree.sv
 rtl/mpim_entry_reduce.sv

@@ -77,10 +77,6 @@ module mpim_sequencer
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [QueueDepth-1:0] first_set(logic [QueueDepth-1:0] bits);
-    return bits & (~bits + 1'b1);
-  endfunction
-
   function automatic idx_t encode(logic [QueueDepth-1:0] onehot);
     idx_t index;
     index = '0;
@@ -413,93 +409,25 @@ module mpim_sequencer
     end
   end
 
-  // write-release frontier. It stops at an entry that carries a fault and is not yet drained, at
-  // a running entry with reads open or failed, and at a running entry that waits for a host
-  // access. Data-complete entries are skipped, so that a faulted entry waiting for ring room holds
-  // back only records, which is safe because every entry after a fault up to the halt clear is
-  // cancelled.
-  logic [QueueDepth-1:0] blocker;
-  logic [QueueDepth-1:0] blocker_q;
-  ptr_t blocker_head_q;
-  ptr_t blocker_tail_q;
-  logic [QueueDepth-1:0] blocker_upper_q;
-  logic [QueueDepth-1:0] blocker_all_q;
-  ptr_t blocker_head2_q;
-  ptr_t blocker_tail2_q;
-  ptr_t release_candidate;
-  ptr_t release_candidate_q;
-  ptr_t release_candidate_head_q;
-  ptr_t candidate_dist;
-  ptr_t release_dist;
-  ptr_t release_step;
-  ptr_t head_next;
-
-  always_comb begin
-    for (int entry = 0; entry < QueueDepth; entry++) begin
-      blocker[entry] = visible_q[entry] && !complete_q[entry]
-                    && (status_q[entry][3]
-                        || (run_q[entry] && !len_zero[entry]
-                            && (!fetch_seq_src_done_i[entry] || fetch_seq_read_err_i[entry].err
-                                || host_seq_wait_i[entry])));
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocker_q <= '0;
-      blocker_head_q <= '0;
-      blocker_tail_q <= '0;
-      blocker_upper_q <= '0;
-      blocker_all_q <= '0;
-      blocker_head2_q <= '0;
-      blocker_tail2_q <= '0;
-      release_candidate_q <= '0;
-      release_candidate_head_q <= '0;
-    end else begin
-      blocker_q <= blocker;
-      blocker_head_q <= head_q;
-      blocker_tail_q <= tail_q;
-      blocker_upper_q <= blocker_q & ({QueueDepth{1'b1}} << idx_of(blocker_head_q));
-      blocker_all_q <= blocker_q;
-      blocker_head2_q <= blocker_head_q;
-      blocker_tail2_q <= blocker_tail_q;
-      release_candidate_q <= release_candidate;
-      release_candidate_head_q <= blocker_head2_q;
-    end
-  end
-
-  always_comb begin
-    if (blocker_upper_q != '0) begin
-      release_candidate = {blocker_head2_q[IdxW], encode(first_set(blocker_upper_q))};
-    end else if (blocker_all_q != '0) begin
-      release_candidate = {!blocker_head2_q[IdxW], encode(first_set(blocker_all_q))};
-    end else begin
-      release_candidate = blocker_tail2_q;
-    end
-  end
-
-  // the pipeline may lag the head, so clamp to the next head and never move back, measuring
-  // the candidate against the head it was found from to stay exact with a short queue
-  assign head_next = head_q + PtrW'(record_fire);
-  assign candidate_dist = release_candidate_q - head_next;
-  assign release_dist = release_q - head_next;
-
-  always_comb begin
-    ptr_t candidate_step;
-    ptr_t current_step;
-    candidate_step = ((release_candidate_q - release_candidate_head_q)
-                      >= (head_next - release_candidate_head_q)) ? candidate_dist : '0;
-    current_step = (release_dist > PtrW'(QueueDepth)) ? '0 : release_dist;
-    release_step = (candidate_step > current_step) ? candidate_step : current_step;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= '0;
-    end else begin
-      release_q <= head_next + release_step;
-    end
-  end
+  // write-release frontier
+  mpim_seq_release #(
+      .QueueDepth(QueueDepth)
+  ) u_release (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .head_i(head_q),
+      .tail_i(tail_q),
+      .record_fire_i(record_fire),
+      .visible_i(visible_q),
+      .complete_i(complete_q),
+      .status_i(status_q),
+      .run_i(run_q),
+      .len_zero_i(len_zero),
+      .src_done_i(fetch_seq_src_done_i),
+      .read_err_i(fetch_seq_read_err_i),
+      .host_wait_i(host_seq_wait_i),
+      .release_o(release_q)
+  );
 
   // entry fields of the next record
   ptr_t load_ptr;

@@ -1,7 +1,7 @@
 SEQ_UNIT_DIR ?= $(BUILD_DIR)/unit/sequencer
 SEQ_UNIT_SEEDS ?= 1 2 3
 SEQ_UNIT_SOURCES := rtl/mpim_pkg.sv rtl/mpim_seq_accept.sv rtl/mpim_seq_record.sv rtl/mpim_seq_overlap.sv \
-	rtl/mpim_seq_drain.sv rtl/mpim_sequencer.sv \
+	rtl/mpim_seq_drain.sv rtl/mpim_seq_release.sv rtl/mpim_sequencer.sv \
 	dv/sva/mpim_sequencer_checker.sv dv/unit/sequencer/tb_mpim_sequencer.sv
 SEQ_UNIT_CONFIG_full :=
 SEQ_UNIT_CONFIG_intmove := -GFpEnable=0
