@@ -122,6 +122,12 @@ accepted, no read is issued, the tag is freed and the slot is left for the
 flush. ``use_reserve`` is set only when the walker's command is the oldest
 command still allocating anywhere.
 
+The read tags, the AR queue, the read data path to the buffer and the
+per-entry counts of open sectors and read errors form the walker's read
+side (``mpim_fetch_reads``). A tag is taken when the walker raises an
+allocation request, and the read or FILL job starts when the buffer
+accepts it.
+
 Read data enters a two-beat skid buffer whose fill level drives
 ``fetch_vp_r_ready``, and each beat is written to its tag's slot through a
 fill register that holds it until ``opbuf_fetch_fill_ready``. FILL pattern

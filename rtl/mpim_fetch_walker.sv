@@ -78,11 +78,7 @@ module mpim_fetch_walker
   localparam int unsigned Rounds = MaxSectors / NumPorts;
   localparam int unsigned VisitW = RoundBits + 1;
   localparam int unsigned RoundCountW = $clog2(Rounds + 1);
-  localparam int unsigned PendingW = $clog2(2 * Rounds + 1);
   localparam int unsigned TagW = $clog2(VaultReadTags);
-  localparam int unsigned ArDepth = 3;
-  localparam int unsigned FillJobs = 2;
-  localparam int unsigned SkidDepth = 2;
 
   typedef logic [QueueIdxW-1:0] entry_t;
   typedef logic [PortSelW-1:0] port_sel_t;
@@ -90,10 +86,7 @@ module mpim_fetch_walker
   typedef logic [RoundBits-1:0] port_round_t;
   typedef logic [VisitW-1:0] visit_t;
   typedef logic [RoundCountW-1:0] round_count_t;
-  typedef logic [PendingW-1:0] pending_t;
   typedef logic [TagW-1:0] tag_t;
-  typedef logic [TagCountW-1:0] tag_count_t;
-  typedef logic [ReadErrKeyW-1:0] err_key_t;
 
   typedef logic [SectorIdxW+1:0] producer_offset_t;
 
@@ -138,20 +131,6 @@ module mpim_fetch_walker
     sector_idx_t sector;
     sector_addr_t addr;
   } alloc_side_t;
-
-  typedef struct packed {
-    slot_idx_t slot;
-    entry_t entry;
-    logic operand_b;
-    sector_idx_t sector;
-    beat_idx_t beat;
-    logic err;
-  } tag_info_t;
-
-  typedef struct packed {
-    slot_idx_t slot;
-    entry_t entry;
-  } fill_job_t;
 
   function automatic logic [QueueDepth-1:0] lowest_set(logic [QueueDepth-1:0] bits);
     logic [QueueDepth-1:0] below;
@@ -413,49 +392,21 @@ module mpim_fetch_walker
   slot_alloc_t alloc_q;
   alloc_side_t alloc_side_q;
   logic alloc_fire;
-  logic alloc_run;
-  logic alloc_used;
+  logic alloc_operand_b;
   logic resource_ready;
+  logic tag_claim;
   logic tag_ready;
   logic ar_ready;
   logic fill_job_ready;
-  logic [VaultReadTags-1:0] tag_busy_q;
-  tag_info_t [VaultReadTags-1:0] tag_info_q;
-  tag_count_t tag_count_q;
   tag_t tag_next;
-  logic [$clog2(ArDepth+1)-1:0] ar_count;
-  logic [$clog2(FillJobs+1)-1:0] fill_job_count;
-  logic ar_push;
-  logic fill_job_push;
 
   assign alloc_fire = alloc_valid_q && opbuf_fetch_alloc_ready_i;
   assign alloc_free = !alloc_valid_q || alloc_fire;
-  assign alloc_run = fetch_entry_run_i[alloc_side_q.entry];
-  assign alloc_used = alloc_fire && alloc_run;
-  assign ar_push = alloc_used && !alloc_side_q.fill;
-  assign fill_job_push = alloc_used && alloc_side_q.fill;
-
-  assign tag_ready = (tag_count_q < fetch_tag_limit_i) && !(&tag_busy_q);
-  assign ar_ready = (32'(ar_count) + 32'(ar_push)) < ArDepth;
-  assign fill_job_ready = (32'(fill_job_count) + 32'(fill_job_push)) < FillJobs;
   assign resource_ready = cur_q.fill ? fill_job_ready : (tag_ready && ar_ready);
   assign alloc_load = cur_valid_q && cur_run && !cur_wait && !visit_held && !link_valid_q
                    && alloc_free && resource_ready;
-
-  always_comb begin
-    logic [VaultReadTags-1:0] free;
-    logic [VaultReadTags-1:0] below;
-    free = ~tag_busy_q;
-    below = free << 1;
-    for (int unsigned shift = 1; shift < VaultReadTags; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    free = free & ~below;
-    tag_next = '0;
-    for (int unsigned tag = 0; tag < VaultReadTags; tag++) begin
-      tag_next |= free[tag] ? tag_t'(tag) : '0;
-    end
-  end
+  assign tag_claim = alloc_load && !cur_q.fill;
+  assign alloc_operand_b = (alloc_q.operand == OperandB);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -486,6 +437,7 @@ module mpim_fetch_walker
 
   assign fetch_opbuf_alloc_valid_o = alloc_valid_q;
   assign fetch_opbuf_alloc_o = alloc_q;
+  assign walker_tag_claim_o = tag_claim;
 
   // oldest of this walker's commands for the reserve
   entry_t key_entry;
@@ -503,246 +455,46 @@ module mpim_fetch_walker
   assign key_valid = alloc_valid_q || cur_valid_q || pick_valid_q;
   assign walker_key_o = {!key_valid, entry_t'(key_entry - fetch_head_index_i), key_entry};
 
-  // sector reads. A read whose tag was taken before ENGINE_READ_TAGS was lowered is first
-  // presented only once fewer reads than the new limit are out, so that lowering the limit
-  // bounds the reads at the vault from then on. A read already presented stays.
-  engine_rreq_t ar_request;
-  logic ar_queued;
-  logic ar_open;
-  logic ar_fire;
-  logic ar_shown_q;
-  tag_count_t ar_out_q;
-  logic read_done;
+  // tags, reads, fills and per-entry progress of the reads
+  logic [QueueDepth-1:0] entry_pending;
 
-  assign ar_request = '{tag: engine_tag_t'(alloc_side_q.tag), sector: alloc_side_q.addr};
-  assign ar_open = ar_shown_q || (ar_out_q < fetch_tag_limit_i);
-  assign fetch_vp_ar_valid_o = ar_queued && ar_open;
-  assign ar_fire = fetch_vp_ar_valid_o && vp_fetch_ar_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_shown_q <= 1'b0;
-      ar_out_q   <= '0;
-    end else begin
-      ar_shown_q <= fetch_vp_ar_valid_o && !vp_fetch_ar_ready_i;
-      ar_out_q   <= ar_out_q + tag_count_t'(ar_fire) - tag_count_t'(read_done);
-    end
-  end
-
-  mpim_fifo #(
-    .data_t(engine_rreq_t),
-    .Depth (ArDepth)
-  ) u_ar_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(ar_push),
-    .push_data_i (ar_request),
-    /* verilator lint_off PINCONNECTEMPTY */  // space is counted before the request
-    .push_ready_o(),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .pop_valid_o (ar_queued),
-    .pop_data_o  (fetch_vp_ar_o),
-    .pop_ready_i (ar_fire),
-    .count_o     (ar_count)
+  mpim_fetch_reads #(
+    .NumPorts  (NumPorts),
+    .QueueDepth(QueueDepth)
+  ) u_reads (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .fetch_entry_visible_i   (fetch_entry_visible_i),
+    .fetch_entry_run_i       (fetch_entry_run_i),
+    .fetch_entry_wide_i      (fetch_entry_wide_i),
+    .fetch_entry_scalar_i    (fetch_entry_scalar_i),
+    .fetch_tag_limit_i       (fetch_tag_limit_i),
+    .tag_claim_i             (tag_claim),
+    .tag_next_o              (tag_next),
+    .tag_ready_o             (tag_ready),
+    .ar_ready_o              (ar_ready),
+    .fill_job_ready_o        (fill_job_ready),
+    .alloc_fire_i            (alloc_fire),
+    .alloc_entry_i           (alloc_side_q.entry),
+    .alloc_fill_i            (alloc_side_q.fill),
+    .alloc_operand_b_i       (alloc_operand_b),
+    .alloc_tag_i             (alloc_side_q.tag),
+    .alloc_sector_i          (alloc_side_q.sector),
+    .alloc_addr_i            (alloc_side_q.addr),
+    .alloc_slot_i            (opbuf_fetch_alloc_slot_i),
+    .fetch_vp_ar_valid_o     (fetch_vp_ar_valid_o),
+    .fetch_vp_ar_o           (fetch_vp_ar_o),
+    .vp_fetch_ar_ready_i     (vp_fetch_ar_ready_i),
+    .vp_fetch_r_valid_i      (vp_fetch_r_valid_i),
+    .vp_fetch_r_i            (vp_fetch_r_i),
+    .fetch_vp_r_ready_o      (fetch_vp_r_ready_o),
+    .fetch_opbuf_fill_valid_o(fetch_opbuf_fill_valid_o),
+    .fetch_opbuf_fill_o      (fetch_opbuf_fill_o),
+    .opbuf_fetch_fill_ready_i(opbuf_fetch_fill_ready_i),
+    .entry_pending_o         (entry_pending),
+    .walker_err_key_o        (walker_err_key_o),
+    .walker_tags_held_o      (walker_tags_held_o)
   );
-
-  // read data skid, then the tag lookup
-  logic skid_valid;
-  engine_rdata_t skid_beat;
-  logic skid_pop;
-  logic fill_free;
-  tag_t skid_tag;
-  tag_info_t skid_info;
-  logic read_err;
-  err_key_t read_err_key;
-
-  mpim_fifo #(
-    .data_t(engine_rdata_t),
-    .Depth (SkidDepth)
-  ) u_r_skid (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(vp_fetch_r_valid_i),
-    .push_data_i (vp_fetch_r_i),
-    .push_ready_o(fetch_vp_r_ready_o),
-    .pop_valid_o (skid_valid),
-    .pop_data_o  (skid_beat),
-    .pop_ready_i (fill_free),
-    /* verilator lint_off PINCONNECTEMPTY */  // ready comes from the fill level inside
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign skid_pop = skid_valid && fill_free;
-  assign skid_tag = tag_t'(skid_beat.tag);
-  assign skid_info = tag_info_q[skid_tag];
-  assign read_done = skid_pop && skid_beat.last;
-  assign read_err = skid_info.err || skid_beat.err;
-  assign read_err_key = {1'b0, skid_info.sector, skid_info.operand_b};
-
-  // read tags
-  logic tag_claim;
-  logic tag_cancel;
-
-  assign tag_claim = alloc_load && !cur_q.fill;
-  assign tag_cancel = alloc_fire && !alloc_run && !alloc_side_q.fill;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q  <= '0;
-      tag_count_q <= '0;
-    end else begin
-      for (int tag = 0; tag < VaultReadTags; tag++) begin
-        if (tag_claim && (tag_next == tag_t'(tag))) begin
-          tag_busy_q[tag] <= 1'b1;
-        end else if ((tag_cancel && (alloc_side_q.tag == tag_t'(tag)))
-                     || (read_done && (skid_tag == tag_t'(tag)))) begin
-          tag_busy_q[tag] <= 1'b0;
-        end
-      end
-      tag_count_q <= tag_count_q + tag_count_t'(tag_claim) - tag_count_t'(tag_cancel)
-                   - tag_count_t'(read_done);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int tag = 0; tag < VaultReadTags; tag++) begin
-      if (ar_push && (alloc_side_q.tag == tag_t'(tag))) begin
-        tag_info_q[tag] <= '{
-            slot: opbuf_fetch_alloc_slot_i,
-            entry: alloc_side_q.entry,
-            operand_b: (alloc_q.operand == OperandB),
-            sector: alloc_side_q.sector,
-            beat: '0,
-            err: 1'b0
-        };
-      end else if (skid_pop && (skid_tag == tag_t'(tag))) begin
-        tag_info_q[tag].beat <= tag_info_q[tag].beat + 1'b1;
-        tag_info_q[tag].err  <= tag_info_q[tag].err || skid_beat.err;
-      end
-    end
-  end
-
-  assign walker_tags_held_o = tag_count_q;
-  assign walker_tag_claim_o = tag_claim;
-
-  // fill pattern jobs
-  logic fill_job_valid;
-  fill_job_t fill_job;
-  logic fill_job_beat;
-  logic fill_job_done;
-  beat_idx_t fill_beat_q;
-  beat_data_t fill_pattern;
-  logic [63:0] fill_scalar;
-  fill_job_t fill_job_new;
-
-  assign fill_job_new = '{slot: opbuf_fetch_alloc_slot_i, entry: alloc_side_q.entry};
-
-  assign fill_job_beat = fill_job_valid && fill_free && !skid_valid;
-  assign fill_job_done = fill_job_beat && (fill_beat_q == beat_idx_t'(BeatsPerSector - 1));
-  assign fill_scalar = fetch_entry_scalar_i[fill_job.entry];
-  assign fill_pattern = fetch_entry_wide_i[fill_job.entry] ? {(VaultDataW / 64) {fill_scalar}}
-                                                           : {(VaultDataW / 32) {fill_scalar[31:0]}};
-
-  mpim_fifo #(
-    .data_t(fill_job_t),
-    .Depth (FillJobs)
-  ) u_fill_jobs (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(fill_job_push),
-    .push_data_i (fill_job_new),
-    /* verilator lint_off PINCONNECTEMPTY */  // space is counted before the request
-    .push_ready_o(),
-    /* verilator lint_on PINCONNECTEMPTY */
-    .pop_valid_o (fill_job_valid),
-    .pop_data_o  (fill_job),
-    .pop_ready_i (fill_job_done),
-    .count_o     (fill_job_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_beat_q <= '0;
-    end else if (fill_job_beat) begin
-      fill_beat_q <= fill_beat_q + 1'b1;
-    end
-  end
-
-  // fill port, read data first
-  logic fill_valid_q;
-  slot_fill_t fill_q;
-  entry_t fill_entry_q;
-  logic fill_fire;
-
-  assign fill_free = !fill_valid_q || opbuf_fetch_fill_ready_i;
-  assign fill_fire = fill_valid_q && opbuf_fetch_fill_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_valid_q <= 1'b0;
-    end else if (fill_free) begin
-      fill_valid_q <= skid_valid || fill_job_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (skid_pop) begin
-      fill_q <= '{slot: skid_info.slot, beat: skid_info.beat, data: skid_beat.data, last: skid_beat.last};
-      fill_entry_q <= skid_info.entry;
-    end else if (fill_job_beat) begin
-      fill_q <= '{
-          slot: fill_job.slot,
-          beat: fill_beat_q,
-          data: fill_pattern,
-          last: (fill_beat_q == beat_idx_t'(BeatsPerSector - 1))
-      };
-      fill_entry_q <= fill_job.entry;
-    end
-  end
-
-  assign fetch_opbuf_fill_valid_o = fill_valid_q;
-  assign fetch_opbuf_fill_o = fill_q;
-
-  // per-entry outstanding sectors and first read error. A key of all ones
-  // means no error, so a failing read always wins over it.
-  pending_t [QueueDepth-1:0] pending_q;
-  err_key_t [QueueDepth-1:0] err_key_q;
-  entry_t err_entry;
-  logic err_record;
-
-  // a cancelled command raises no error of its own
-  assign err_entry = skid_info.entry;
-  assign err_record = read_done && read_err && fetch_entry_run_i[err_entry]
-                      && (read_err_key < err_key_q[err_entry]);
-
-  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
-    logic pending_inc;
-    logic pending_dec;
-    logic err_take;
-
-    assign pending_inc = alloc_used && (alloc_side_q.entry == entry_t'(entry));
-    assign pending_dec = fill_fire && fill_q.last && (fill_entry_q == entry_t'(entry));
-    assign err_take = err_record && (err_entry == entry_t'(entry));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q[entry] <= '0;
-      end else if (pending_inc != pending_dec) begin
-        pending_q[entry] <= pending_inc ? pending_q[entry] + 1'b1 : pending_q[entry] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        err_key_q[entry] <= '1;
-      end else if (!fetch_entry_visible_i[entry]) begin
-        err_key_q[entry] <= '1;
-      end else if (err_take) begin
-        err_key_q[entry] <= read_err_key;
-      end
-    end
-  end
 
   // progress seen from this port, held back in the first cycle of a reused
   // entry because its todo bit clears one cycle late
@@ -756,7 +508,7 @@ module mpim_fetch_walker
                   || (cur_valid_q && (cur_q.entry == entry_t'(entry)))
                   || (alloc_valid_q && (alloc_side_q.entry == entry_t'(entry)))
                   || (link_valid_q && (link_q.cmd == cmd_idx_t'(entry)))
-                  || (pending_q[entry] != '0);
+                  || entry_pending[entry];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -767,10 +519,7 @@ module mpim_fetch_walker
     end
   end
 
-  // the key clears while the entry is not visible, so a reused entry never
-  // shows the error of its previous command
   assign walker_done_o = done_q;
-  assign walker_err_key_o = err_key_q;
 
   // stalls
   assign walker_tag_stall_o = cur_valid_q && cur_run && !cur_wait && !visit_held && !cur_q.fill

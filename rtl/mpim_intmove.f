@@ -24,6 +24,7 @@ rtl/mpim_seq_release.sv
 rtl/mpim_sequencer.sv
 rtl/mpim_min_tree.sv
 rtl/mpim_entry_reduce.sv
+rtl/mpim_fetch_reads.sv
 rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
 rtl/mpim_opbuf_arb.sv
