@@ -279,9 +279,12 @@ whether or not its command is released, and its reads follow the previous
 sector's last read with no idle cycle. Only the AW waits for
 ``seq_release_ptr``. It is offered once all eight buffer reads of its
 sector are granted and its entry is released, so W never waits for a beat
-and a late release costs the port no read time. The last sector of a
-command gets WSTRB only for bytes within the length. The sender offers one
-buffer read at a time from a register and holds it until it is granted.
+and a late release costs the port no read time. The senders decode
+``seq_release_ptr`` without a register of their own, so an AW can be
+offered in the cycle in which the pointer passes its entry. The last
+sector of a command gets WSTRB only for bytes within the length. The
+sender offers one buffer read at a time from a register and holds it until
+it is granted.
 
 A slot use may be given back only by a command that can no longer stop,
 because the flush of a stopped command frees its slots. The read of the
@@ -578,14 +581,16 @@ data-complete become the entry's row of a wait mask. A column is cleared
 while its entry is data-complete, so a reused entry never inherits a stale
 bit. ``seq_src_wait[e]`` is the OR of row ``e`` and ``host_seq_wait[e]``.
 
-The write-release frontier ``seq_release_ptr`` stops at an entry that
-carries a fault and is not yet data-complete, at a running entry whose
-reads are open or failed, and at a running entry whose host wait is set.
-Data-complete entries are skipped, so a faulted entry waiting for ring
-room holds back only records, which is safe because every entry after a
-fault up to the halt clear is cancelled. A read error cancels every entry
-between the failing entry and the tail three cycles later, and the failing
-entry keeps ``run`` until its reads are back.
+The write-release frontier ``seq_release_ptr`` (``mpim_seq_release``)
+stops at an entry that carries a fault and is not yet data-complete, at a
+running entry whose reads are open or failed, and at a running entry whose
+host wait is set. It moves past an entry four cycles after the last
+blocking condition at or before that entry clears. Data-complete entries
+are skipped, so a faulted entry waiting for ring room holds back only
+records, which is safe because every entry after a fault up to the halt
+clear is cancelled. A read error cancels every entry between the failing
+entry and the tail three cycles later, and the failing entry keeps ``run``
+until its reads are back.
 
 An entry of non-zero length that was accepted with ``run`` set and whose
 ``run`` later falls owes one ``seq_opbuf_flush``. The flush is issued once

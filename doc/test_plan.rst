@@ -418,7 +418,11 @@ of latency. ``wgap`` runs 24 copies of 16 KiB with zero vault latency and
 no backpressure, and fails when a port drives WVALID low between two
 engine write bursts while the second is due, that is more than 16 cycles
 after every source read of its command and of every older command has
-returned. It prints ``MEASURE wgap_cycles``.
+returned. It also fails when a port writes another number of engine bursts
+than the commands have sectors on it. It prints ``MEASURE wgap_cycles``,
+the lost beat slots over all ports, and ``MEASURE wgap_longest_run_<port>``,
+the most engine W beats that a port moved while WVALID stayed high, which
+is a measurement without a limit.
 
 Cover points
 ------------

@@ -370,6 +370,8 @@ endtask
 
 // no lost w beat slot between consecutive sectors of a copy stream
 int unsigned wgap_cycles[NumPorts];
+int unsigned wgap_run[NumPorts];
+int unsigned wgap_longest_run[NumPorts];
 bit wgap_on;
 longint unsigned command_release[int unsigned];
 int unsigned sector_command[logic [31:0]];
@@ -377,11 +379,19 @@ int unsigned command_sources_left[int unsigned];
 int unsigned port_bursts_done[NumPorts];
 int unsigned port_burst_command[NumPorts][$];
 bit port_in_gap[NumPorts];
+logic [5:0] wgap_write_ids[NumPorts][$];
 localparam int unsigned WriteAllowance = 16;
 
+// The burst ids are kept apart from the port monitors, because their queue may be popped
+// before this block runs in the same cycle.
 always @(posedge clk_i) begin
   if (rst_ni && wgap_on) begin
     for (int port = 0; port < NumPorts; port++) begin
+      automatic bit engine_burst;
+      if (m_axi_awvalid[port] && m_axi_awready[port])
+        wgap_write_ids[port].push_back(m_axi_awid[port]);
+      engine_burst = wgap_write_ids[port].size() > 0 && wgap_write_ids[port][0] == 6'h00;
+
       if (m_axi_rvalid[port] && m_axi_rready[port] && m_axi_rlast[port] && m_axi_rid[port] < 6'h20)
       begin
         automatic logic [31:0] sector = engine_read_sector[port][m_axi_rid[port][4:0]];
@@ -402,10 +412,19 @@ always @(posedge clk_i) begin
         end
         if (released && cycle > due + WriteAllowance) wgap_cycles[port]++;
       end
+
+      // engine beats while wvalid stays high
+      if (!m_axi_wvalid[port]) wgap_run[port] = 0;
+      else if (m_axi_wready[port] && engine_burst) wgap_run[port]++;
+      if (wgap_run[port] > wgap_longest_run[port]) wgap_longest_run[port] = wgap_run[port];
+
       if (m_axi_wvalid[port] && m_axi_wready[port] && m_axi_wlast[port] &&
-          port_write_ids[port].size() > 0 && port_write_ids[port][0] == 6'h00) begin
-        port_bursts_done[port]++;
-        port_in_gap[port] = 1'b1;
+          wgap_write_ids[port].size() > 0) begin
+        if (engine_burst) begin
+          port_bursts_done[port]++;
+          port_in_gap[port] = 1'b1;
+        end
+        void'(wgap_write_ids[port].pop_front());
       end
     end
   end
@@ -444,6 +463,10 @@ task automatic test_wgap();
     if (wgap_cycles[port] > 0)
       tb_error($sformatf("vault %0d lost %0d w beat slots between sectors", port,
                          wgap_cycles[port]));
+    if (port_bursts_done[port] != port_burst_command[port].size())
+      tb_error($sformatf("vault %0d wrote %0d engine bursts, expected %0d", port,
+                         port_bursts_done[port], port_burst_command[port].size()));
+    $display("MEASURE wgap_longest_run_%0d %0d", port, wgap_longest_run[port]);
   end
   $display("MEASURE wgap_cycles %0d", total);
 endtask
