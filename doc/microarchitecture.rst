@@ -157,7 +157,8 @@ are valid in the same cycle as the request and depend only on the bank's
 registered free list and on ``use_reserve``. Without ``use_reserve`` a
 request is granted only while more than ``SlotReserve`` slots are free. A
 granted slot moves to FILLING with a use count of one and records
-``(cmd, operand, round)`` in the bank's slot map.
+``(cmd, operand, round)`` in the bank's slot map. The map and the lookups
+that read it are kept apart from the slot states (``mpim_opbuf_slot_map``).
 
 Access ports. A bank has one fill, one result-write, one lane A, one lane
 B and one writeback-read port, and a sub-bank grants one access per cycle

@@ -29,6 +29,7 @@ rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
 rtl/mpim_opbuf_arb.sv
 rtl/mpim_opbuf_fill_skid.sv
+rtl/mpim_opbuf_slot_map.sv
 rtl/mpim_opbuf_slot_table.sv
 rtl/mpim_opbuf_bank.sv
 rtl/mpim_opbuf.sv

@@ -98,7 +98,7 @@ module mpim_opbuf_slot_table
   logic [SlotsPerBank-1:0][BankSlotW-1:0] source_q;
   logic [FreeCountW-1:0] free_count_q;
 
-  // slot map, one array per operand
+  // slot map, one array per operand, held in the map
   logic [NumMapOperands-1:0][MapDepth-1:0] map_valid_q;
   logic [BankSlotW-1:0] map_slot_q[NumMapOperands][MapDepth];
   logic [NumMapOperands-1:0][MapDepth-1:0] map_linked_q;
@@ -118,12 +118,6 @@ module mpim_opbuf_slot_table
   logic [BankSlotW-1:0] result_ready_slot_q;
   logic result_release_q;
   logic [BankSlotW-1:0] result_release_slot_q;
-
-  logic [NumLookups-1:0] lookup_hit_q;
-  logic [NumLookups-1:0][BankSlotW-1:0] lookup_slot_q;
-  logic [NumLookups-1:0] lookup_linked_q;
-  logic [NumLookups-1:0] lookup_sourced_q;
-  logic [NumLookups-1:0][BankSlotW-1:0] lookup_read_slot_q;
 
   // allocation, by the walker or by a link that needs a result slot
   logic [SlotsPerBank-1:0] alloc_onehot;
@@ -544,127 +538,56 @@ module mpim_opbuf_slot_table
     end
   end
 
-  // Slot map. The entries of a data-complete command are held clear, which removes the
-  // links of a reader and the entries of an owner whose slot outlived it.
-  logic [NumMapOperands-1:0][MapDepth-1:0] map_write;
-  logic [NumMapOperands-1:0][MapDepth-1:0] map_link;
-  logic [NumMapOperands-1:0][MapDepth-1:0] map_clear;
+  // slot map and lookups
+  logic map_write_valid;
+  logic map_link_valid;
+  operand_e [NumEvents-1:0] clear_operand;
+  map_idx_t [NumEvents-1:0] clear_index;
+
+  assign map_write_valid = (alloc_fire && alloc_key_valid) || result_fire;
+  assign map_link_valid = link_fire && !link_i.result;
 
   always_comb begin
-    for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-      map_clear[operand] = '0;
-      for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
-        if (clear_valid_q[event_index]
-            && (clear_key_q[event_index].operand == operand_e'(operand))) begin
-          map_clear[operand] |= MapDepth'(1) << clear_key_q[event_index].index;
-        end
-      end
-      for (int unsigned index = 0; index < MapDepth; index++) begin
-        map_write[operand][index] = ((alloc_fire && alloc_key_valid) || result_fire)
-                                 && (take_key.operand == operand_e'(operand))
-                                 && (take_key.index == map_idx_t'(index));
-        map_link[operand][index] = link_fire && !link_i.result
-                                && (link_reader_key.operand == operand_e'(operand))
-                                && (link_reader_key.index == map_idx_t'(index));
-        map_clear[operand][index] |= (flush_valid_q && ((index >> CmdLsb) == 32'(flush_cmd_q)))
-                                  || data_complete_i[index>>CmdLsb];
-      end
+    for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
+      clear_operand[event_index] = clear_key_q[event_index].operand;
+      clear_index[event_index] = clear_key_q[event_index].index;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_valid_q  <= '0;
-      map_linked_q <= '0;
-    end else begin
-      for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-        for (int unsigned index = 0; index < MapDepth; index++) begin
-          if (map_write[operand][index] || map_link[operand][index]
-              || map_clear[operand][index]) begin
-            map_valid_q[operand][index]  <= map_write[operand][index] || map_link[operand][index];
-            map_linked_q[operand][index] <= map_link[operand][index];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-      for (int unsigned index = 0; index < MapDepth; index++) begin
-        if (map_write[operand][index]) begin
-          map_slot_q[operand][index] <= alloc_slot_o;
-        end else if (map_link[operand][index]) begin
-          map_slot_q[operand][index] <= link_slot_q;
-        end
-      end
-    end
-  end
-
-  // Lookups, map read then state read. A linked entry is read when its producer's result is
-  // ready, and a result slot when it is source-valid and its source's result is ready. The
-  // source of a slot is read with the map, because it stays while the slot is held.
-  for (genvar port = 0; port < NumLookups; port++) begin : g_lookup
-    logic entry_valid;
-    logic entry_linked;
-    logic [BankSlotW-1:0] entry_slot;
-    map_idx_t index;
-    slot_state_e state;
-    slot_state_e read_state;
-    logic read_ready;
-
-    assign index = {lookup_cmd_i[port][QueueIdxW-1:0], lookup_round_i[port][BankRoundW-1:0]};
-
-    always_comb begin
-      entry_valid  = 1'b0;
-      entry_linked = 1'b0;
-      entry_slot   = '0;
-      for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-        if (lookup_operand_i[port] == operand_e'(operand)) begin
-          entry_valid = map_valid_q[operand][index] &&
-            key_in_range(lookup_cmd_i[port], lookup_operand_i[port], lookup_round_i[port]);
-          entry_linked = map_linked_q[operand][index];
-          entry_slot = map_slot_q[operand][index];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lookup_hit_q[port] <= 1'b0;
-        lookup_slot_q[port] <= '0;
-        lookup_linked_q[port] <= 1'b0;
-        lookup_sourced_q[port] <= 1'b0;
-        lookup_read_slot_q[port] <= '0;
-      end else if (lookup_valid_i[port]) begin
-        lookup_hit_q[port] <= entry_valid;
-        lookup_slot_q[port] <= entry_slot;
-        lookup_linked_q[port] <= entry_linked;
-        lookup_sourced_q[port] <= !entry_linked && sourced_q[entry_slot];
-        lookup_read_slot_q[port] <= (!entry_linked && sourced_q[entry_slot])
-                                  ? source_q[entry_slot] : entry_slot;
-      end
-    end
-
-    // a slot freed after its map entry was read answers as a miss
-    assign state = state_q[lookup_slot_q[port]];
-    assign read_state = state_q[lookup_read_slot_q[port]];
-
-    always_comb begin
-      if (lookup_linked_q[port]) begin
-        read_ready = (state == SlotResultReady);
-      end else if (lookup_sourced_q[port]) begin
-        read_ready = (state == SlotSourceValid) && (read_state == SlotResultReady);
-      end else begin
-        read_ready = (state == SlotSourceValid);
-      end
-    end
-
-    assign lookup_rsp_o[port].hit = lookup_hit_q[port] && (state != SlotFree);
-    assign lookup_rsp_o[port].slot = slot_idx_t'(lookup_slot_q[port]);
-    assign lookup_rsp_o[port].state = lookup_rsp_o[port].hit ? state : SlotFree;
-    assign lookup_rsp_o[port].read_slot = slot_idx_t'(lookup_read_slot_q[port]);
-    assign lookup_rsp_o[port].read_ready = lookup_rsp_o[port].hit && read_ready;
-  end
+  mpim_opbuf_slot_map #(
+    .NumPorts    (NumPorts),
+    .QueueDepth  (QueueDepth),
+    .SlotsPerBank(SlotsPerBank),
+    .NumLookups  (NumLookups),
+    .NumEvents   (NumEvents)
+  ) u_map (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .write_valid_i   (map_write_valid),
+    .write_operand_i (take_key.operand),
+    .write_index_i   (take_key.index),
+    .write_slot_i    (alloc_slot_o),
+    .link_valid_i    (map_link_valid),
+    .link_operand_i  (link_reader_key.operand),
+    .link_index_i    (link_reader_key.index),
+    .link_slot_i     (link_slot_q),
+    .clear_valid_i   (clear_valid_q),
+    .clear_operand_i (clear_operand),
+    .clear_index_i   (clear_index),
+    .flush_valid_i   (flush_valid_q),
+    .flush_cmd_i     (flush_cmd_q),
+    .data_complete_i (data_complete_i),
+    .slot_state_i    (state_q),
+    .slot_sourced_i  (sourced_q),
+    .slot_source_i   (source_q),
+    .lookup_valid_i  (lookup_valid_i),
+    .lookup_cmd_i    (lookup_cmd_i),
+    .lookup_operand_i(lookup_operand_i),
+    .lookup_round_i  (lookup_round_i),
+    .lookup_rsp_o    (lookup_rsp_o),
+    .map_valid_o     (map_valid_q),
+    .map_linked_o    (map_linked_q),
+    .map_slot_o      (map_slot_q)
+  );
 
 endmodule

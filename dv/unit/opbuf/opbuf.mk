@@ -1,10 +1,10 @@
 OPBUF_UNIT_DIR ?= $(BUILD_DIR)/unit/opbuf
 OPBUF_UNIT_SEEDS ?= 1 2 3
 OPBUF_UNIT_SOURCES := rtl/mpim_pkg.sv rtl/mpim_ram_1rw.sv $(RAM_MODEL) \
-	rtl/mpim_opbuf_arb.sv rtl/mpim_opbuf_fill_skid.sv rtl/mpim_opbuf_slot_table.sv \
-	rtl/mpim_opbuf_bank.sv rtl/mpim_opbuf.sv dv/sva/mpim_opbuf_checker.sv \
-	dv/sva/mpim_opbuf_bank_checker.sv dv/sva/mpim_opbuf_slot_table_checker.sv \
-	dv/unit/opbuf/mpim_opbuf_tb.sv
+	rtl/mpim_opbuf_arb.sv rtl/mpim_opbuf_fill_skid.sv rtl/mpim_opbuf_slot_map.sv \
+	rtl/mpim_opbuf_slot_table.sv rtl/mpim_opbuf_bank.sv rtl/mpim_opbuf.sv \
+	dv/sva/mpim_opbuf_checker.sv dv/sva/mpim_opbuf_bank_checker.sv \
+	dv/sva/mpim_opbuf_slot_table_checker.sv dv/unit/opbuf/mpim_opbuf_tb.sv
 # flop-backed banks, and banks on the 64x256 macro model
 OPBUF_UNIT_CONFIG_flops := -GNumPorts=4 -GQueueDepth=8 -GSlotsPerBank=8 -GSlotReserve=2
 OPBUF_UNIT_CONFIG_macro := -GNumPorts=8 -GQueueDepth=4 -GSlotsPerBank=32 -GSlotReserve=6 -GNumCycles=12000
