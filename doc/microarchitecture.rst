@@ -280,12 +280,9 @@ whether or not its command is released, and its reads follow the previous
 sector's last read with no idle cycle. Only the AW waits for
 ``seq_release_ptr``. It is offered once all eight buffer reads of its
 sector are granted and its entry is released, so W never waits for a beat
-and a late release costs the port no read time. The senders decode
-``seq_release_ptr`` without a register of their own, so an AW can be
-offered in the cycle in which the pointer passes its entry. The last
-sector of a command gets WSTRB only for bytes within the length. The
-sender offers one buffer read at a time from a register and holds it until
-it is granted.
+and a late release costs the port no read time. The last sector of a
+command gets WSTRB only for bytes within the length. The sender offers one
+buffer read at a time from a register and holds it until it is granted.
 
 A slot use may be given back only by a command that can no longer stop,
 because the flush of a stopped command frees its slots. The read of the

@@ -86,7 +86,7 @@ module mpim_writeback
   logic [QueueDepth-1:0] entry_released;
   logic [QueueDepth-1:0] arrive_q;
   logic [QueueDepth-1:0] known_q;
-  logic [QueueDepth-1:0] release_mask;
+  logic [QueueDepth-1:0] released_q;
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_age
     entry_t age;
@@ -102,18 +102,15 @@ module mpim_writeback
   // an entry is known to the walkers from the cycle their pending bits hold it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrive_q <= '0;
-      known_q  <= '0;
+      arrive_q   <= '0;
+      known_q    <= '0;
+      released_q <= '0;
     end else begin
-      arrive_q <= entry_arrive;
-      known_q  <= entry_visible & (known_q | arrive_q);
+      arrive_q   <= entry_arrive;
+      known_q    <= entry_visible & (known_q | arrive_q);
+      released_q <= entry_visible & entry_released;
     end
   end
-
-  // The senders take the release decode unregistered, because the release pointer is
-  // already a sequencer register and every cycle from the last source read to the AW can
-  // leave the W channel idle.
-  assign release_mask = entry_visible & entry_released;
 
   // fields of each entry that the walkers use, computed once per entry
   logic [QueueDepth-1:0] entry_run;
@@ -245,7 +242,7 @@ module mpim_writeback
       .item_addr_i                (item_addr),
       .item_last_i                (item_last),
       .item_last_bytes_i          (item_last_bytes),
-      .entry_released_i           (release_mask),
+      .entry_released_i           (released_q),
       .entry_run_i                (entry_run),
       .drop_valid_o               (drop_valid),
       .drop_entry_o               (drop_entry),
