@@ -122,6 +122,12 @@ accepted, no read is issued, the tag is freed and the slot is left for the
 flush. ``use_reserve`` is set only when the walker's command is the oldest
 command still allocating anywhere.
 
+The read tags, the AR queue, the read data path to the buffer and the
+per-entry counts of open sectors and read errors form the walker's read
+side (``mpim_fetch_reads``). A tag is taken when the walker raises an
+allocation request, and the read or FILL job starts when the buffer
+accepts it.
+
 Read data enters a two-beat skid buffer whose fill level drives
 ``fetch_vp_r_ready``, and each beat is written to its tag's slot through a
 fill register that holds it until ``opbuf_fetch_fill_ready``. FILL pattern
@@ -151,7 +157,8 @@ are valid in the same cycle as the request and depend only on the bank's
 registered free list and on ``use_reserve``. Without ``use_reserve`` a
 request is granted only while more than ``SlotReserve`` slots are free. A
 granted slot moves to FILLING with a use count of one and records
-``(cmd, operand, round)`` in the bank's slot map.
+``(cmd, operand, round)`` in the bank's slot map. The map and the lookups
+that read it are kept apart from the slot states (``mpim_opbuf_slot_map``).
 
 Access ports. A bank has one fill port and one writeback-read port, and
 takes the lane requests of all eight slices. Lane requests are never
@@ -648,14 +655,16 @@ data-complete become the entry's row of a wait mask. A column is cleared
 while its entry is data-complete, so a reused entry never inherits a stale
 bit. ``seq_src_wait[e]`` is the OR of row ``e`` and ``host_seq_wait[e]``.
 
-The write-release frontier ``seq_release_ptr`` stops at an entry that
-carries a fault and is not yet data-complete, at a running entry whose
-reads are open or failed, and at a running entry whose host wait is set.
-Data-complete entries are skipped, so a faulted entry waiting for ring
-room holds back only records, which is safe because every entry after a
-fault up to the halt clear is cancelled. A read error cancels every entry
-between the failing entry and the tail three cycles later, and the failing
-entry keeps ``run`` until its reads are back.
+The write-release frontier ``seq_release_ptr`` (``mpim_seq_release``)
+stops at an entry that carries a fault and is not yet data-complete, at a
+running entry whose reads are open or failed, and at a running entry whose
+host wait is set. It moves past an entry four cycles after the last
+blocking condition at or before that entry clears. Data-complete entries
+are skipped, so a faulted entry waiting for ring room holds back only
+records, which is safe because every entry after a fault up to the halt
+clear is cancelled. A read error cancels every entry between the failing
+entry and the tail three cycles later, and the failing entry keeps ``run``
+until its reads are back.
 
 An entry of non-zero length that was accepted with ``run`` set and whose
 ``run`` later falls owes one ``seq_opbuf_flush``. The flush is issued once

@@ -23,13 +23,16 @@ rtl/mpim_seq_accept.sv
 rtl/mpim_seq_record.sv
 rtl/mpim_seq_overlap.sv
 rtl/mpim_seq_drain.sv
+rtl/mpim_seq_release.sv
 rtl/mpim_sequencer.sv
 rtl/mpim_min_tree.sv
 rtl/mpim_entry_reduce.sv
+rtl/mpim_fetch_reads.sv
 rtl/mpim_fetch_walker.sv
 rtl/mpim_fetch.sv
 rtl/mpim_opbuf_arb.sv
 rtl/mpim_opbuf_fill_skid.sv
+rtl/mpim_opbuf_slot_map.sv
 rtl/mpim_opbuf_slot_table.sv
 rtl/mpim_opbuf_bank.sv
 rtl/mpim_opbuf.sv
