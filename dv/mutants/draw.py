@@ -75,6 +75,8 @@ def main():
     parser.add_argument("count", type=int)
     parser.add_argument("test")
     parser.add_argument("files", nargs="+")
+    parser.add_argument("--kind", choices=("control", "data"),
+                        help="draw every row of this kind, to refill the kind of dropped rows")
     args = parser.parse_args()
 
     candidates = {"control": [], "data": []}
@@ -90,7 +92,10 @@ def main():
     rows = TABLE.read_text().splitlines(keepends=True) if TABLE.exists() else [HEADER]
     next_id = max((int(row.split("\t")[0][1:]) for row in rows if row.startswith("M")),
                   default=0) + 1
-    for kind, want in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    wants = (("control", (args.count + 1) // 2), ("data", args.count // 2))
+    if args.kind:
+        wants = ((args.kind, args.count),)
+    for kind, want in wants:
         pool = "\n".join(candidates[kind]) + "\n"
         drawn = subprocess.run(["shuf", "-n", str(want)], input=pool, text=True,
                                capture_output=True, check=True).stdout.split("\n")
