@@ -131,7 +131,6 @@ module mpim_opbuf_bank
   slot_fill_t fill_head;
   logic fill_head_kill;
   logic [FillPtrW-1:0] fill_head_index;
-  logic fill_valid;
   logic fill_claim;
   logic fill_ok;
   sub_mask_t fill_sub;
@@ -141,7 +140,6 @@ module mpim_opbuf_bank
   // The writeback gives way to the claim, which leaves out the flush kill of
   // this cycle. The kill comes from the flush input through the slot map and
   // would otherwise reach the writeback ready.
-  assign fill_valid = fill_head_valid && !fill_head_kill;
   assign fill_sub = sub_mask(fill_head.beat[SubBankW-1:0], shift[fill_head.slot[BankSlotW-1:0]]);
   assign fill_claim = fill_head_valid && ((fill_sub & lane_req) == '0);
   assign fill_ok = fill_claim && !fill_head_kill;
