@@ -436,14 +436,20 @@ the cases below.
      - The record names the failing sector of lowest offset in its operand, and source A when both fail at the same offset. The model follows.
      - ``read_error_order``.
 
-Conflict-free lane access amendment
------------------------------------
+Forwarding, lane access, return buffer and latency amendment
+------------------------------------------------------------
 
-The whole-buffer timing run showed that a lane request could not reach a
-bank and return a ready in one cycle, and registered lane grants were
-shown to reorder operands. The plan was amended so that the lanes place
-their accesses and the buffer never refuses them. AR7 and AR9 are the
-review cases of that amendment.
+A review of the landed RTL found links limited to the reader's own bank
+and to source A, a lane-to-buffer handshake that crossed all 32 banks in
+one cycle (-430.2 ps in ``make synth-mpim_opbuf``), 64-B host reads that
+each took a 256-B return slot, and a host-latency figure measured from the
+vault's first beat. The plan was amended (links to any bank for A and B,
+lanes that place their own buffer accesses, a return buffer in 64-B
+granules, the latency counted as what the block adds), and the amendment
+went to one reviewer with the requirements and the plan, who found AR5 to
+AR9. Two choices of the built return buffer are not in the plan and have
+not had that review: read bursts of different IDs interleave on the host R
+channel, and reads of one ID are issued in arrival order.
 
 .. list-table::
    :header-rows: 1
@@ -454,13 +460,28 @@ review cases of that amendment.
      - Severity
      - Fix
      - Covered by
+   * - AR5
+     - Sixteen 33-sector COPYs fill bank 0, reserve included. A one-sector COPY R, now the oldest command still allocating, waits for a bank-0 slot while nine younger COPYs on ports 1 to 16 link into every bank-0 slot. R never gets a slot, the frontier stops at R and the engine hangs.
+     - high (deadlock)
+     - The cap on slots held for commands younger than the oldest one still allocating counts link uses and is enforced by the bank that holds the slot, whichever walker asks. Links across banks are not built yet, so today no walker can link into another port's bank.
+     - ``reserve_links`` (passes at full size on the RTL without cross-bank links, so it does not yet reach the case). The pipeline model leaves out links to another bank.
+   * - AR6
+     - A 16 KiB host read needs 256 granules, and reserving the whole read at accept never succeeds with fewer, so the host AR channel hangs. At eight ports the 64-B budget had no margin.
+     - high (hang)
+     - Granules are taken per sector piece, in arrival order, when the piece is issued, and the default is 256 granules. The AR is shown to the vault only once the piece holds its granules. Read bursts of different IDs interleave on the host R channel, because a burst waiting for granules could otherwise wait behind one waiting for the channel.
+     - ``host_long_read``, ``target_host_share`` seeds 1 and 2, ``reset_traffic`` (32 reads on every port).
    * - AR7
-     - Registered lane grants: ADD C1 with A on port 0, then ADD C2 with A on port 26. Slice 0's C2 sector 0 and slice 6's C1 sector 58 meet on bank 26. The refusal reaches slice 0 after it has issued sectors 1 and 2, so a replay reorders operands, and discarding and reissuing costs about 12% of lane cycles at random command boundaries.
+     - Registered lane grants: ADD C1 with A on port 0, then ADD C2 with A on port 26. Slice 0's C2 sector 0 and slice 6's C1 sector 58 meet on bank 26. The refusal reaches slice 0 after it has issued sectors 1 and 2, so a replay reorders operands.
      - high
-     - No grants for lane accesses. The lanes' issue stage checks the next sector's A, B and result banks against the sectors issued in the last 21 cycles and inserts a bubble on a clash, so a bank never refuses a lane access. Lane requests are registered on their way to the banks. Lane accesses come first in a sub-bank, then fills, then writeback reads.
-     - Lanes checker (no two lane requests of a cycle name one sub-bank) and bank checker in the four-port tests, ``make test-opbuf`` (congruent stream without a clash). ``target_lanes`` (random and 8 KiB aligned bases) has not been run on this RTL. A directed stream whose bases clash at every command boundary is to be added.
+     - No grants for lane accesses. The lanes' issue stage checks the next sector's A, B and result banks against the sectors issued in the last 21 cycles and inserts a bubble on a clash, so a bank never refuses a lane access. Lane requests are registered on their way to the banks, and lane accesses come first in a sub-bank, then fills, then writeback reads.
+     - Lanes checker (no two lane requests of a cycle name one sub-bank) and bank checker, ``make test-opbuf`` (congruent stream without a clash), ``lane_clash`` (bases that clash at every command boundary), ``target_lanes`` seeds 1 and 2.
+   * - AR8
+     - Under full load the block holds RREADY low for three cycles on an engine beat ahead of a host beat. The earlier definition counted only cycles in which a beat of the host read itself waited, so the block's own back-pressure was booked as vault latency.
+     - medium
+     - The added latency is the host AR handshake to vault ARVALID, plus every cycle in which the port holds RREADY low while the vault presents RVALID before the last beat the host beat needs is presented, plus the cycles from that beat's first RVALID to host RVALID. Reads behind a descriptor still in the write path wait only when they meet its destination.
+     - ``host_latency_phases``, ``target_host_latency`` and ``first_read_latency``, which print each term for every read. The target is still missed under load (known issues).
    * - AR9
      - FADD D = X + Y, then FMUL E = D × D. Both sources of every E sector link to one slot, so beat k of A and of B is the same word of one single-port sub-bank, and no beat-to-sub-bank mapping separates them.
      - medium
      - When A and B name the same slot, the sector has no B reads. Each beat is read once through the A read and feeds both operands.
-     - Lanes checker (a sector with one slot makes no B read). Source B is not linked, so the case does not arise yet. A top-level test with both sources on one producer's result is to be added.
+     - Lanes checker (a sector with one slot makes no B read), ``shared_source`` (listed until source B links are built, because the case does not arise before that).
