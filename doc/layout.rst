@@ -63,8 +63,8 @@ Results
 
 No unit has completed the flow yet. The first run (``make pnr
 UNIT=mpim_vault_port``, default parameters) was made on the vault port
-before its reset-flop change and had reached detailed routing when these
-figures were taken. The slack below was read after global routing, with
+before its reset-flop change and was stopped in detailed routing, in the
+second router iteration with 3,339 violations left at its midpoint. The slack below was read after global routing, with
 parasitics estimated from the global routes rather than extracted, so it
 is not a sign-off figure. Slack is in ps.
 
@@ -92,9 +92,7 @@ hold slack left. The times were measured on a machine shared with other
 jobs (load average about 30 on eight cores), where the detailed router took
 about 40 minutes per iteration.
 
-The units ``mpim_fetch_walker``, ``mpim_regs`` and ``mpim_lanes_fma`` are
-queued behind it, and no reduced-size run has been made. The other units
-and the block have not been laid out.
+No other unit and no reduced-size run has been laid out.
 
 Gate-level check
 ----------------
@@ -115,9 +113,8 @@ as one flat netlist (``make synth-gate``, with the synthesis scripts of
   ``+VAULT_STALL=40`` unless another is named
   (``make pnr-gate GATE_TEST="int_ops 1"``).
 
-The gate-level check has not been run. Its netlist (about the size of the
-four-port block) was waiting for a slot for large jobs on the shared
-machine. The reset testbench and the script were tried on the
+The gate-level check has not been run, because the synthesis of its
+netlist (about the size of the four-port block) was not completed. The reset testbench and the script were tried on the
 ``mpim_vault_port`` netlist of the flow: every control output was known
 after reset, and with the reset never asserted the same testbench failed
 on 264 unknown outputs.
