@@ -17,7 +17,6 @@ module mpim_opbuf_bank_checker
   input logic      [  NumSubBanks-1:0] lane_req,
   input logic                          fill_ok,
   input logic                          fill_claim,
-  input logic                          fill_valid,
   input logic      [  NumSubBanks-1:0] fill_sub,
   input logic                          fill_head_valid,
   input logic                          fill_head_kill,
@@ -85,7 +84,7 @@ module mpim_opbuf_bank_checker
   end
 
   // lanes, then fills, then the reserved writeback read
-  assert property (fill_valid && ((fill_sub & lane_req) == '0) |-> fill_ok)
+  assert property (fill_head_valid && !fill_head_kill && ((fill_sub & lane_req) == '0) |-> fill_ok)
   else $error("fill refused a sub-bank that no lane access takes");
 
   assert property (fill_ok |-> (fill_sub & lane_req) == '0)
