@@ -62,12 +62,14 @@ Unit                    Cells     Slack    Worst path
 ``mpim_writeback``      1,129,987 +153.5   command table into a walker's
                                            open-write count, before the reads
                                            ahead of the release
-``mpim_fetch_walker``   24,715    +208.9   entry run flag to the walker's tag
-(one of 32)                                claim (input to output), before the
-                                           lane-link change
+``mpim_fetch_walker``   24,545    +184.2   entry run flag to the walker's tag
+(one of 32)                                claim (input to output), with its read
+                                           side in ``mpim_fetch_reads``
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
-                                           tree, before the lane-link change
-``mpim_opbuf_bank``     59,485    -142.0   link request into the free count
+                                           tree, before the lane-link change and
+                                           the split of the walker
+``mpim_opbuf_bank``     60,892    -0.3     link request into the slot map's valid
+                                           bits
 (one of 32)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
@@ -95,16 +97,16 @@ clashes, the buffer registers them on their way to the banks, and no lane
 ready exists, so the -430.2 ps path of the earlier run is gone from the
 RTL. The whole-buffer and lanes runs have not been repeated on this RTL,
 so the two rows above are from the earlier RTL. A bank run of the same
-change before the fill claim (below) failed by 340.1 ps from the flush
-input through the fill's flush kill to the writeback read ready. The
-writeback now gives way to the fill head's claim, which leaves out the
-kill, and in the bank run on the committed RTL the writeback grant has
-+172.1 ps from registers and +129.7 ps from the lane request inputs. The
-worst bank path is the link check of the slot table, whose RTL did not
-change, at -142.0 ps against +34.9 ps in the earlier run, and the link
-request to ``link_ok`` has -3.4 ps. The cause of that change was not
-found. In the earlier trial of registered lane readies the writeback read
-ready of the whole buffer was left at -185.9 ps, and that path is not
+change before the fill claim failed by 340.1 ps from the flush input
+through the fill's flush kill to the writeback read ready. The writeback
+now gives way to the fill head's claim, which leaves out the kill. The
+bank run on the landed RTL, with the slot map in its own module, misses
+by 0.3 ps on the link request into the slot map's valid bits (input to
+register), and an earlier run of the lane change before the slot map
+split missed by 142.0 ps on the link request into the free count. The
+link check of the slot table did not change in either, and the cause was
+not found. In the earlier trial of registered lane readies the writeback
+read ready of the whole buffer was left at -185.9 ps, and that path is not
 changed here, so it is expected to remain.
 
 The block runs of both builds have not been completed. The whole-buffer
