@@ -137,16 +137,18 @@ and the tests in `doc/test_plan.rst`.
 The figures below were measured on the RTL that lands, except where a row
 says otherwise. The CI figures come from one run of `.ci/run` on a clone
 of the landed RTL before its last documentation changes, on eight cores
-shared with full-size simulation and synthesis jobs (@CILOAD@).
+(load average 8 to 17). That run reused the four-port testbench builds
+and the compiler cache of an interrupted run in the same clone, so its
+step times are not those of a fresh clone.
 
 | Result | Figure | Make target |
 |---|---|---|
-| Lint, both builds | @LINT@ | `make lint` |
-| Elaboration, both builds | @ELAB@ | `make elab` |
-| Bounded proofs | @FORMAL@ | `make formal` |
-| CI tests | @TEST@ | `make test` |
-| Coverage of the four-port runs, merged | @COV@ | `make coverage-report` |
-| Full-size tests | on the landed RTL @FULLPASS@; the other full-size lines were not rerun | `make test-full` |
+| Lint, both builds | no warning, no waiver without a reason | `make lint` |
+| Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
+| Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line (source B and cross-bank links not built) | `make test` |
+| Coverage of the four-port runs, merged | 99.3% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| Full-size tests | no full-size line was run on the landed RTL. On the merged RTL that still carried the granule return buffer `target_lanes` 1 and 2, `target_copy`, `lane_clash`, `target_host_share` 1 and `target_host_share_ports` 1 passed, and `wgap`, `reset_traffic` 1 and 3, `cross_bank_link` and, through that buffer, `target_host_share` 2 and `target_host_share_ports` 2 failed | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, and result links checked (seed 1 of both on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
