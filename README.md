@@ -153,8 +153,8 @@ step times are not those of a fresh clone.
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, and result links checked (seed 1 of both on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | @MUT@ | `make mutants` |
-| CI time | @CITIME@; the two-core time is not known | `.ci/run` |
+| Mutants | 30 rows of deliberate test bugs: 26 killed, M20 proved equivalent by eqy (25 s), M12 and M21 waived with their reasons, M43 and M44 survive (listed as known survivors; they were drawn this round and survived in that run) | `make mutants` |
+| CI time | 1,244 s on eight cores with 6,782 s of processor time (lint 389 s, elab 521 s, formal 182 s, tests 678 s, mutants 1,244 s), with the four-port builds reused from an interrupted run; the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 27 s with two threads at load average about 30 | `make model` |
 | Pipeline model | default run cut to fit five minutes: no error in 326,610 states, 115 s with two threads at load average about 30, and 253 s for the whole target; each changed link rule of the four scripts fails and the built rules pass (440 s) | `make model`, `make model-pipe-scripts` |
 
@@ -323,6 +323,12 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (780 to 2,400 engine beats per port over the seeds tried), because the
   pacing of its copy stream counts queued host writes as possible
   descriptors.
+- Mutants M43 and M44, drawn this round for the lanes' issue stage, survive
+  and are listed in `dv/mutants/known_survivors.tsv`. M43 only adds
+  bubbles (the B bank is also checked for scalar B and shared sources), and
+  no test bounds the lane-active figure of such streams. M44 makes
+  LANES_OPERAND_WAIT count one cycle too many after reset, and no test
+  reads that counter against an expected value after reset.
 - M20 is proved equivalent only under the rule that no host read piece
   reaches a vault port in the first cycle after reset, which is read from
   `mpim_host_read` and not proved itself. M21 is waived because the
