@@ -21,6 +21,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# the register block's region table puts more pins on its edge than its
+# cells leave room for at 45%
+ifeq ($(MPIM_UNIT),mpim_regs)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
