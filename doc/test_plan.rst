@@ -510,6 +510,9 @@ than the commands have sectors on it. It prints ``MEASURE wgap_cycles``,
 the lost beat slots over all ports, and ``MEASURE wgap_longest_run_<port>``,
 the most engine W beats that a port moved while WVALID stayed high, which
 is a measurement without a limit.
+``+WGAP_BYTES`` sets the bytes per copy (a multiple of 256, 16,384 unless
+set). The four-port line runs 2 KiB copies, which give every port two
+sectors per command as 16 KiB copies do at full size.
 
 Cover points
 ------------

@@ -484,8 +484,10 @@ end
 
 task automatic test_wgap();
   int unsigned commands = 24;
+  int unsigned bytes = 16384;
   int unsigned total = 0;
   logic [39:0] ring = alloc(256 * 4);
+  void'($value$plusargs("WGAP_BYTES=%d", bytes));
   vault_latency_min = 0;
   vault_latency_max = 0;
   vault_stall_pct = 0;
@@ -493,17 +495,17 @@ task automatic test_wgap();
   consumer_period = 40;
   setup(6, ring);
   for (int command = 0; command < int'(commands); command++) begin
-    logic [39:0] src = alloc(16384, 8192);
-    logic [39:0] dst = alloc(16384, 8192);
-    preload_random(src, 16384);
-    command_sources_left[command] = 64;
-    for (int sector = 0; sector < 64; sector++) begin
+    logic [39:0] src = alloc(bytes, 8192);
+    logic [39:0] dst = alloc(bytes, 8192);
+    preload_random(src, bytes);
+    command_sources_left[command] = bytes / 256;
+    for (int sector = 0; sector < int'(bytes / 256); sector++) begin
       logic [31:0] src_sector = src[39:8] + 32'(sector);
       logic [31:0] dst_sector = dst[39:8] + 32'(sector);
       sector_command[src_sector] = command;
       port_burst_command[dst_sector[PortBits-1:0]].push_back(command);
     end
-    pending_copies.push_back(copy_descriptor(src, dst, 16384));
+    pending_copies.push_back(copy_descriptor(src, dst, bytes));
   end
   wait_host_idle();
   wgap_on = 1'b1;

@@ -175,6 +175,7 @@ where a row says otherwise. Each missed target is in the known issues.
 | Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.5% and 33.1%, on the RTL before this change | at least 12.5% | `target_host_share_ports` |
 | Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 10.4 and 28.7 B per cycle, on the RTL before this change | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 3 on one port, on the merged RTL with the granule return buffer; 2 on the RTL before this change | 0 | `wgap` |
+| W beat slots lost between due sectors, zero-latency stream of 2 KiB copies at four ports | 32 | 0 | `wgap` on `full4` with `+WGAP_BYTES=2048` |
 | Lanes active, lane commands whose bases clash on banks at every boundary | 92.0%, on the merged RTL with the granule return buffer | none specified | `lane_clash` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
@@ -256,16 +257,26 @@ tests are also listed in `dv/tests/known_issues.txt`.
   and up to 28 under engine load (mean 9.06), of which up to 25 are cycles
   in which the port holds RREADY low while the vault presents RVALID. The
   full-size lines were not rerun with these terms.
-- The W-gap test fails at full size (`wgap`): three W beat slots were lost on one port on the merged RTL with the granule return buffer, and two on the RTL before this change. None is lost at four
-  ports. The probable cause is the release path, about 15 cycles from the
-  last source R beat to WVALID, which at 32 ports has two more reduction
-  register levels in the fetch. Decoding the release pointer in the
-  writeback without a register missed timing (-264.9 ps in a four-port
-  synthesis) and was withdrawn. A release frontier one stage shorter made
-  the sequencer testbench's producer assertion fail (small configuration,
-  seed 3: a recorded producer that is not the only running writer), which
-  was reverted and not analysed further, and may point to a timing
-  dependence in the producer logic.
+- The W-gap test fails at full size (`wgap`, two slots lost, not rerun
+  since) and at four ports with 2 KiB copies (`wgap` on `full4` with
+  `+WGAP_BYTES=2048`, 32 slots lost), which give every port two sectors
+  per command as 16 KiB copies do at full size. A trace of the four-port
+  run puts every late burst behind the buffer reads of its own sector. The
+  writeback starts reading a sector 7 to 40 cycles after the sector's last
+  R beat, the eight reads are granted 10 to 16 cycles later, and the AW
+  waits for all of them, so WVALID rose 20 to 34 cycles after the burst
+  was due against 16 allowed. The release reached the writeback 11 cycles
+  after the last R beat of every command, so these slots are lost in
+  the data path and not in the release path. At full size the fetch
+  reduction adds two register levels to the release path (counted from
+  the RTL). Which path lost the two full-size slots was not measured,
+  because no full-size run could be made. With 16 KiB copies at four
+  ports no slot is lost. Decoding the release
+  pointer in the writeback without a register missed timing (-264.9 ps in
+  a four-port synthesis) and was withdrawn. A release frontier one stage
+  shorter made the sequencer testbench's producer assertion fail (small
+  configuration, seed 3: a recorded producer that is not the only running
+  writer), which was reverted and not analysed further.
 - The whole operand buffer and the lanes have not been synthesized since
   the lanes began placing their own buffer accesses
   (`make synth-mpim_opbuf`, `make synth-mpim_lanes`), so whether the
