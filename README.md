@@ -271,12 +271,19 @@ tests are also listed in `dv/tests/known_issues.txt`.
   reduction adds two register levels to the release path (counted from
   the RTL). Which path lost the two full-size slots was not measured,
   because no full-size run could be made. With 16 KiB copies at four
-  ports no slot is lost. Decoding the release
-  pointer in the writeback without a register missed timing (-264.9 ps in
-  a four-port synthesis) and was withdrawn. A release frontier one stage
-  shorter made the sequencer testbench's producer assertion fail (small
-  configuration, seed 3: a recorded producer that is not the only running
-  writer), which was reverted and not analysed further.
+  ports no slot is lost. A release frontier two cycles shorter (the
+  blocking entries registered once and the first of them found in the
+  next cycle) brought the release to the writeback 9 cycles after the
+  last R beat, but the four-port line then lost 65 slots, all of them
+  still behind the sector's own reads, so it was not kept. That frontier
+  passed the sequencer testbench (three configurations, seeds 1 to 3, and
+  seeds 4 to 11 in the small one) and the seven sequencer proofs, and was
+  not synthesized. An earlier frontier one stage shorter made the
+  sequencer testbench's producer assertion fail (small configuration,
+  seed 3: a recorded producer that is not the only running writer), which
+  was reverted and not analysed further. Decoding the release pointer in
+  the writeback without a register missed timing (-264.9 ps in a
+  four-port synthesis) and was withdrawn.
 - The whole operand buffer and the lanes have not been synthesized since
   the lanes began placing their own buffer accesses
   (`make synth-mpim_opbuf`, `make synth-mpim_lanes`), so whether the
