@@ -100,6 +100,17 @@ Main path
    * - host pass-through
      - Random legal host reads and writes, illegal bursts with SLVERR, per-ID order
      - ``host_rw``, ``host_disjoint``, ``host_illegal``
+   * - host reads of many IDs under load
+     - 8 to 32 read IDs, each with several reads open, of 64 B, 256 B, up
+       to 4 KiB, and 16 KiB as four bursts of one ID, beside host writes
+       and a continuous stream of 16 KiB copies and adds. Vault latency,
+       vault and host backpressure and ENGINE_READ_TAGS are drawn from the
+       seed. Every R beat is checked per ID for order, RLAST and data, and
+       every read must have been compared with the model. The test fails
+       when no read waited behind an open read of its own ID, and prints
+       the reads finished ahead of an older read of another ID, the R beats
+       interleaved across IDs and the most read bytes open at once
+     - ``host_multi_id``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
      - ``copy``, ``fill``, ``partial``, ``zero_length``
@@ -180,9 +191,12 @@ Corner cases
      - ``reset_traffic``
    * - long host read
      - A 16 KiB host read as four 4 KiB bursts of one ID beside a
-       continuous 16 KiB copy stream. Every beat must match the model, and
-       every port must carry at least one engine beat in four cycles while
-       the read is outstanding
+       continuous 16 KiB copy stream, then two such reads of two IDs at
+       once with 64-B and 256-B reads of other IDs between them, then a
+       single burst of 256 beats, which crosses 4 KiB and must get SLVERR
+       on every beat. Every beat must match the model, and every port must
+       carry at least one engine beat in four cycles while the reads are
+       outstanding
      - ``host_long_read``
    * - lowering the tag limit
      - ENGINE_READ_TAGS lowered from 32 to 4 with more than 4 reads
@@ -455,8 +469,11 @@ fails when the figure misses the limit of ``interface.rst``.
        and behind a held read and eight reads of other IDs. Each measured
        read has an ID of its own. Every read prints its three terms and
        their sum, each phase prints ``MEASURE host_latency_<phase>`` with
-       the mean and worst of each, and the worst sum is checked against the
-       limit. A read whose terms cannot all be taken fails the test
+       the mean and worst of each, and the worst sum of each phase is
+       checked against the limit. In the loaded phase 16 KiB adds are
+       issued until the last measured read has returned, and every port
+       must carry an engine beat in four cycles meanwhile. A read whose
+       terms cannot all be taken fails the test
      - ``target_host_latency``
    * - host share
      - Host beats over all beats on each of eight ports that the host

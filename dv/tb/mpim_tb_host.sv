@@ -273,6 +273,7 @@ module mpim_tb_host
           txn.response_in = 1'b1;
           txn.bresp = s_axi_bresp;
           txn.done = 1'b1;
+          txn.done_cycle = cycle;
           outstanding--;
           if (txn.kind == KindDescriptor) begin
             if (s_axi_bresp != RespOkay && s_axi_bresp != RespSlverr)
@@ -314,6 +315,7 @@ module mpim_tb_host
           if (txn.rdata.size() == int'(txn.len) + 1) begin
             void'(reads_by_id[s_axi_rid].pop_front());
             txn.done = 1'b1;
+            txn.done_cycle = cycle;
             outstanding--;
             compare_read(txn);
           end

@@ -225,6 +225,7 @@ package mpim_tb_pkg;
     bit beat_error[$];
     bit refusal_allowed;
     longint unsigned accept_cycle;
+    longint unsigned done_cycle;
 
     bit response_in;
     logic [1:0] bresp;

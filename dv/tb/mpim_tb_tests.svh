@@ -755,6 +755,7 @@ endtask
 `include "mpim_tb_tests_random.svh"
 `include "mpim_tb_tests_regs.svh"
 `include "mpim_tb_tests_hold.svh"
+`include "mpim_tb_tests_host.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
@@ -833,6 +834,7 @@ bit test_found;
 `MPIM_TB_TEST(host_latency_phases)
 `MPIM_TB_TEST(target_host_share_ports)
 `MPIM_TB_TEST(host_hold_pieces)
+`MPIM_TB_TEST(host_multi_id)
 
 task automatic run_test();
   string reason;

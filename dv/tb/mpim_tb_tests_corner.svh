@@ -278,15 +278,22 @@ task automatic test_reset_traffic();
   repeat (100) random_host_access(HostBase, 65536, 4);
 endtask
 
-// a 16 KiB host read, as four bursts of the longest legal length, beside a 16 KiB copy stream
+// 16 KiB host reads beside a 16 KiB copy stream. A burst may not cross 4 KiB, so a 16 KiB read
+// is four bursts of 64 beats on one id, and a single burst of 256 beats must get SLVERR.
+host_txn long_reads[$];
+
+function automatic void long_read(logic [39:0] addr, logic [7:0] id);
+  for (int page = 0; page < 4; page++)
+  long_reads.push_back(host.read(addr + 40'(4096 * page), 64, id));
+endfunction
+
 task automatic test_host_long_read();
   logic [39:0] base = HostBase + 40'h40_0000;
-  host_txn bursts[4];
   longint unsigned start;
-  longint unsigned took;
+  longint unsigned took[3];
   bit load_done = 1'b0;
   setup();
-  preload_random(base, 16384);
+  preload_random(base, 65536);
   wait_host_idle();
   fork
     while (!load_done) operation(OpCopy, TypeU32, 16384);
@@ -295,23 +302,41 @@ task automatic test_host_long_read();
       clear_measurements();
       measure_on = 1'b1;
       start = cycle;
-      foreach (bursts[i]) bursts[i] = host.read(base + 40'(4096 * i), 64, 8'h60);
-      foreach (bursts[i]) while (!bursts[i].done) @(posedge clk_i);
-      took = cycle - start;
+
+      // one read alone
+      long_read(base, 8'h60);
+      foreach (long_reads[i]) while (!long_reads[i].done) @(posedge clk_i);
+      took[0] = cycle - start;
+
+      // two reads of two ids at once, twice the return buffer's default, with short reads between
+      long_read(base + 40'h4000, 8'h61);
+      long_read(base + 40'h8000, 8'h62);
+      for (int i = 0; i < 16; i++)
+      long_reads.push_back(host.read(base + 40'hC000 + 40'(256 * i), i % 2 ? 4 : 1, 8'(i % 4)));
+      foreach (long_reads[i]) while (!long_reads[i].done) @(posedge clk_i);
+      took[1] = cycle - start - took[0];
+
+      // one illegal burst of 256 beats
+      long_reads.push_back(host.read(base, 256, 8'h63));
+      while (!long_reads[long_reads.size()-1].done) @(posedge clk_i);
+      took[2] = cycle - start - took[0] - took[1];
       measure_on = 1'b0;
-      load_done = 1'b1;
+      load_done  = 1'b1;
     end
   join
   wait_idle();
-  $display("16 KiB host read in %0d cycles", took);
-  foreach (bursts[i])
-  if (!bursts[i].checked) tb_error($sformatf("host read burst %0d never compared", i));
+  $display("16 KiB host read in %0d cycles, two at once in %0d, a 256-beat burst refused in %0d",
+           took[0], took[1], took[2]);
+  foreach (long_reads[i])
+  if (!long_reads[i].checked)
+    tb_error($sformatf("host read id %0h addr %h never compared", long_reads[i].id,
+                       long_reads[i].addr));
   for (int port = 0; port < NumPorts; port++) begin
     $display("port %0d: %0d host beats, %0d engine beats", port, port_host_beats[port],
              port_engine_beats[port]);
-    if (port_engine_beats[port] < took / 4)
+    if (port_engine_beats[port] < (took[0] + took[1]) / 4)
       tb_error($sformatf("port %0d engine beats %0d in %0d cycles, no full engine load", port,
-                         port_engine_beats[port], took));
+                         port_engine_beats[port], took[0] + took[1]));
   end
 endtask
 

@@ -231,6 +231,7 @@ endtask
 // added latency of host reads with no hazard
 localparam int HostAddedLimit = 4;
 logic [39:0] measured_reads[$];
+host_txn measured_txns[$];
 logic [39:0] next_measured = HostBase + 40'h20_0000;
 logic [7:0] next_measured_id = 8'h80;
 
@@ -240,7 +241,7 @@ function automatic void measured_read(int unsigned bytes);
   next_measured += 40'd256;
   watch_host_read[addr] = 1'b1;
   measured_reads.push_back(addr);
-  void'(host.read(addr, bytes / 64, next_measured_id));
+  measured_txns.push_back(host.read(addr, bytes / 64, next_measured_id));
   next_measured_id = next_measured_id == 8'hFF ? 8'h80 : next_measured_id + 1;
 endfunction
 
@@ -291,6 +292,31 @@ function automatic void report_latency_phase(string phase, int unsigned first, r
            real'(sums[2]) / count, worst[2], real'(sums[3]) / count, worst[3], count, over,
            HostAddedLimit);
   if (worst[3] > most) most = worst[3];
+  report_target($sformatf("host_read_added_cycles_%s", phase), real'(worst[3]),
+                real'(HostAddedLimit), 1'b0);
+endfunction
+
+// a continuous stream of 16 KiB adds until the measured reads are done, so that every measured
+// read meets a full engine load; every port must carry an engine beat in four cycles meanwhile
+bit latency_load_stop;
+
+task automatic latency_load();
+  while (!latency_load_stop) operation(OpAdd, TypeI32, 16384);
+endtask
+
+task automatic wait_measured_done();
+  foreach (measured_txns[i]) while (!measured_txns[i].done) @(posedge clk_i);
+endtask
+
+function automatic void require_engine_load(string phase, longint unsigned cycles);
+  longint unsigned least = port_engine_beats[0];
+  foreach (port_engine_beats[port])
+  if (port_engine_beats[port] < least) least = port_engine_beats[port];
+  $display("MEASURE engine_load_%s least port %0d engine beats in %0d cycles", phase, least,
+           cycles);
+  if (least < cycles / 4)
+    tb_error($sformatf("%s: a port carried %0d engine beats in %0d cycles, no full engine load",
+                       phase, least, cycles));
 endfunction
 
 task automatic test_target_host_latency();
@@ -312,11 +338,23 @@ task automatic test_target_host_latency();
 
   // under a full engine load
   first = measured_reads.size();
+  latency_load_stop = 1'b0;
   fork
-    repeat (24) operation(OpAdd, TypeI32, 16384);
-    for (int i = 0; i < 64; i++) begin
-      repeat (40 + $urandom % 40) @(posedge clk_i);
-      measured_read(i % 2 ? 256 : 64);
+    latency_load();
+    begin
+      longint unsigned start;
+      repeat (1000) @(posedge clk_i);
+      clear_measurements();
+      measure_on = 1'b1;
+      start = cycle;
+      for (int i = 0; i < 64; i++) begin
+        repeat (40 + $urandom % 40) @(posedge clk_i);
+        measured_read(i % 2 ? 256 : 64);
+      end
+      wait_measured_done();
+      measure_on = 1'b0;
+      latency_load_stop = 1'b1;
+      require_engine_load("loaded", cycle - start);
     end
   join
   wait_idle();
@@ -337,7 +375,7 @@ task automatic test_target_host_latency();
     wait_idle();
   end
   report_latency_phase("behind_held_and_other_ids", first, most);
-  report_target("host_read_added_cycles", real'(most), real'(HostAddedLimit), 1'b0);
+  $display("MEASURE host_read_added_cycles %0d", most);
 endtask
 
 // host share of each target port under a full engine load
@@ -543,11 +581,23 @@ task automatic test_host_latency_phases();
 
   // under a full engine load
   first = measured_reads.size();
+  latency_load_stop = 1'b0;
   fork
-    repeat (24) operation(OpAdd, TypeI32, 16384);
-    for (int i = 0; i < 32; i++) begin
-      repeat (40 + $urandom % 40) @(posedge clk_i);
-      measured_read(64);
+    latency_load();
+    begin
+      longint unsigned start;
+      repeat (1000) @(posedge clk_i);
+      clear_measurements();
+      measure_on = 1'b1;
+      start = cycle;
+      for (int i = 0; i < 32; i++) begin
+        repeat (40 + $urandom % 40) @(posedge clk_i);
+        measured_read(64);
+      end
+      wait_measured_done();
+      measure_on = 1'b0;
+      latency_load_stop = 1'b1;
+      require_engine_load("loaded", cycle - start);
     end
   join
   wait_idle();
@@ -574,7 +624,7 @@ task automatic test_host_latency_phases();
     wait_idle();
   end
   report_latency_phase("behind_other_ids", first, most);
-  report_target("host_read_added_cycles_64", real'(most), real'(HostAddedLimit), 1'b0);
+  $display("MEASURE host_read_added_cycles_64 %0d", most);
 endtask
 
 // host share on two ports, so that the host port's width is not the limit. reads and writes
