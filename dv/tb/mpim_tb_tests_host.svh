@@ -14,6 +14,9 @@ always @(posedge clk_i or negedge rst_ni) begin
             s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst
         ))
       host_read_bytes_open += (longint'(s_axi_arlen) + 1) * 64;
+    if (verbose && s_axi_arvalid && s_axi_arready)
+      $display("%0d: host ar id %0h addr %h beats %0d", cycle, s_axi_arid, s_axi_araddr,
+               int'(s_axi_arlen) + 1);
     if (s_axi_rvalid && s_axi_rready) begin
       if (host_r_open && s_axi_rid != host_r_open_id) host_r_interleaves++;
       host_r_open = !s_axi_rlast;
