@@ -296,8 +296,7 @@ function automatic void report_latency_phase(string phase, int unsigned first, r
                 real'(HostAddedLimit), 1'b0);
 endfunction
 
-// a continuous stream of 16 KiB adds until the measured reads are done, so that every measured
-// read meets a full engine load; every port must carry an engine beat in four cycles meanwhile
+// 16 KiB adds until the measured reads are done, so that no measured read meets an idle engine
 bit latency_load_stop;
 
 task automatic latency_load();
