@@ -94,14 +94,17 @@ model-%:
 PIPE_SCRIPTS := 1:ProducerRule=0:copy_writes_a_wrong_version \
   2:RefuseRule=0:use_count_matches_the_holders \
   3:CapRule=0,FreshOrder=1,FreshRule=0:engine_stuck \
-  4:ReadyRule=0:lanes_read_a_wrong_A_version
+  4:ReadyRule=0:lanes_read_a_wrong_A_version \
+  5:RefuseBank=0:use_count_matches_the_holders \
+  5:UseRule=0:use_count_matches_the_holders \
+  6:CapBank=0:engine_stuck
 
 model-pipe-scripts:
 	@mkdir -p $(BUILD_DIR)/murphi
 	@set -e; for run in $(PIPE_SCRIPTS); do \
 	  script=$${run%%:*}; rest=$${run#*:}; changes=$${rest%%:*}; expect=$$(echo $${rest#*:} | tr _ ' '); \
 	  for rules in built changed; do \
-	    name=$(BUILD_DIR)/murphi/mpim_pipe_s$${script}_$$rules; \
+	    name=$(BUILD_DIR)/murphi/mpim_pipe_s$${script}_$$(echo $$changes | tr -dc 'A-Za-z0-9')_$$rules; \
 	    sed -E "s/^  Script: .*/  Script: $$script;/" dv/murphi/mpim_pipe.m > $$name.m; \
 	    if [ $$rules = changed ]; then \
 	      for change in $$(echo $$changes | tr , ' '); do \
@@ -112,7 +115,7 @@ model-pipe-scripts:
 	    cc -O2 -mcx16 -o $$name $$name.c -lpthread; \
 	    timeout 300 $$name > $$name.out || true; \
 	    trace=$$(grep -A2 "error trace for" $$name.out | sed -n 3p | sed 's/^[[:space:]]*//'); \
-	    echo "script $$script, $$rules rules: $${trace:-no error trace}"; \
+	    echo "script $$script ($$changes), $$rules rules: $${trace:-no error trace}"; \
 	    if [ $$rules = built ]; then \
 	      errors=$$(sed -n 's/^[[:space:]]*\([0-9]*\) error(s) found.*/\1/p' $$name.out); \
 	      grep -q "State Space Explored" $$name.out && [ -z "$$trace" ] \

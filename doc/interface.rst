@@ -507,14 +507,18 @@ producers, one for A and one for B, while its bank is down to the reserve.
 
 Each source records a producer at accept when its only queued writer is one
 live older command, and any other live overlap holds the whole command.
-Source A of a COPY and sources A and B of a lane operation link to a
-producer whose result lies in the reader's bank, with the check and the use
-taken in one step. A link names the producer's result slot, which is the
-producer's fresh slot when its own source A was linked. The link is refused
-if a writeback read or a lane read ends a use of that slot in the same
-cycle, if the producer was data-complete in the cycle before, or at the
-link cap, and a refused reader waits until the producer is data-complete
-and then reads memory. The visit after a link of a lane operation's source
+Source A of a COPY and sources A and B of a lane operation link to the
+producer's result slot in whichever bank it lies, with the check and the
+use taken in one step in that bank. A link names the producer's result
+slot, which is the producer's fresh slot when its own source A was linked,
+and the slot that a COPY linked to until the COPY's writeback has read it.
+The link is refused if a writeback read or a lane read ends a use of that
+slot in the same cycle, if the producer was data-complete in the cycle
+before, or at the link cap of the bank that holds the slot, and a refused
+reader waits until the producer is data-complete and then reads memory.
+Every use is held under its reader's identity (command, sector index and
+operand), and the lanes and the writeback give back exactly the use they
+end. The visit after a link of a lane operation's source
 A allocates a fresh result slot in the same bank, under the test of any
 allocation: more free slots than the reserve, or any free slot for the
 oldest command still allocating. The lanes read a linked source once its
@@ -523,7 +527,8 @@ result into the fresh slot, from which the writeback writes D. A linked B
 takes no slot. A linked slot whose owner is data-complete drops its key and
 is freed when its last use ends.
 
-The model checks slot states, that every use count equals its holders and
+The model checks slot states, that every use count equals the uses that
+readers and owners record as held and
 that a slot is freed exactly when its last use ends, that the lanes and
 every COPY read the version that arrival order gives, that every lane
 result written to D is the command's own, the final image, and that the
@@ -532,8 +537,9 @@ built link cap (more free slots than the reserve) a fresh slot requested
 right after its link always finds more free slots than the reserve, and the
 model asserts this.
 
-It leaves out FILL, scalar B, faults and flushes, links to a result in
-another bank, host accesses, partial sectors, the completion ring, the
+It leaves out FILL, scalar B, faults and the flushes of cancelled readers
+(``link_flush`` covers them in simulation), host accesses, partial sectors,
+the completion ring, the
 use-count limit, lane operations of more than one sector, more than one
 sector of a command per bank, the sub-bank placement of B slots and the
 latencies of the RTL beyond one lanes stage.
@@ -544,8 +550,9 @@ whose A and B are one sector. A command that overwrites its own source is
 left to the simulations (``overlap_offset`` and ``random_overlap``). The
 scripted runs keep their own commands. The constants ``CapRule``,
 ``ProducerRule``, ``LaneLinks``, ``FreshRule``, ``FreshOrder``,
-``FreshBank``, ``RefuseRule`` and ``ReadyRule`` select the rules, and
-``Script`` selects a fixed set of commands.
+``FreshBank``, ``RefuseRule``, ``ReadyRule``, ``LinkBank``, ``RefuseBank``,
+``CapBank`` and ``UseRule`` select the rules, and ``Script`` selects a fixed
+set of commands.
 
 =============== ============================================= ======================
 Script          Commands                                      Rule changed, outcome
@@ -563,6 +570,17 @@ Script          Commands                                      Rule changed, outc
 4               a lane operation links A to the in-place      ``ReadyRule = 0``,
                 result of the lane operation ahead of it      lanes read a wrong A
                                                               version
+5               script 2 with the producer's slot in bank 1,  ``RefuseBank = 0``,
+                so both links are taken across banks          use count differs
+                                                              from its holders
+5               the same                                      ``UseRule = 0``,
+                                                              use count differs
+                                                              from its holders
+6 (5 commands,  two producers hold both slots of bank 0, a    ``CapBank = 0``,
+2 slots per     COPY of a port-0 sector waits for one as the  engine stuck
+bank)           oldest command still allocating, and two
+                COPYs on port 1 read the producers'
+                destinations
 =============== ============================================= ======================
 
 ``make model-pipe-scripts`` runs every script with the built rules and with

@@ -261,10 +261,12 @@ test lasts long enough to be seen at the ports.
        A third round holds WREADY on the one port of a single-sector
        producer while the readers write on another port. The producer's
        source A is congruent with its destination, and its last source
-       sector is held for the first 300 cycles, so its result stays in the
+       sector is held for the first 1,000 cycles, so its result stays in the
        buffer until both readers are fetched. No reader sector may be read
        while held, and the linked reader sectors, counted as reader sectors
-       that no vault read served, must be at least the COPY reader's. The
+       that no vault read served, must be at least the sectors of both
+       readers, because source A of the COPY and source B of the lane
+       operation both link. The
        test prints ``MEASURE forwarded_sectors`` and whether the readers'
        first writes left before the release. The image and records must
        match the model
@@ -290,14 +292,15 @@ test lasts long enough to be seen at the ports.
        from one held until the release. The waiting write must not complete
        before the release
      - ``host_wait_disjoint``
-   * - links to a producer in the reader's bank
+   * - links to a COPY or FILL producer
      - Behind an older copy whose held source read stops the release
        frontier, a 4 KiB COPY or FILL producer is read by a COPY at offset
-       0 and at three sectors. Each whole producer sector must link and no
-       reader sector may be read from the vault. A producer with a partial
-       last sector leaves exactly that sector to be read from the vault. A
-       producer in another bank, and a lane-operation reader, read all 16
-       sectors. The image and records must match the model
+       0 and at three sectors, and by a lane operation. Each whole producer
+       sector must link, also when the producer's result lies in other
+       banks than the reader's sectors, and no such reader sector may be
+       read from the vault. A producer with a partial last sector leaves
+       exactly that sector to be read from the vault. The image and records
+       must match the model
      - ``forward_link``
    * - waiting writes held by piece
      - A COPY owes sectors 0 to 7 of a 4 KiB page while its first source
@@ -320,9 +323,10 @@ test lasts long enough to be seen at the ports.
        vault. The negative rounds have a producer with a partial last
        sector read as B and as A (that sector is read once, after the
        hold), two queued writers of c (each reader waits whole and reads
-       every sector after the hold) and a producer whose source A is not
-       congruent with its destination (its readers read every sector after
-       the hold). While held, a sector with a queued writer must not be
+       every sector after the hold). A producer whose source A is not
+       congruent with its destination has its result in other banks than
+       its readers' sectors, and every reader sector links all the same.
+       While held, a sector with a queued writer must not be
        read at all, and the others at most once for each reader. Read
        counts in all are exact. The image and records must match the model
      - ``lane_link``
@@ -351,7 +355,11 @@ test lasts long enough to be seen at the ports.
        producer destinations, which start on ports 1 to 16, so that links
        reach every bank-0 slot. No producer destination may be read while
        held, and the queue must drain under the cycle watchdog with the
-       model's image and records. Full size only
+       model's image and records. At least one reader sector must link. The
+       reads of the 46 reader sectors whose producer slot lies in bank 0
+       are printed, not bounded, because the number of links that the cap
+       admits depends on which command is the oldest still allocating when
+       each link is checked. Full size only
      - ``reserve_links``
    * - both sources on one result
      - FADD D = X + Y then FMUL E = D * D (ADD and ADD in the
@@ -379,11 +387,15 @@ test lasts long enough to be seen at the ports.
      - ``link_b_error``
    * - flush of a cancelled reader
      - A COPY and an add of three sectors, whose results lie in banks 1 to
-       3, are held short of data-complete by their B responses while a
-       lane operation links both as A and B. A COPY accepted between the
-       producers and the reader faults on its held source, so the reader is
-       cancelled while it holds links in three banks. Neither destination may be read from
-       the vault. Before and after, 16 KiB adds with ENGINE_READ_TAGS at 32
+       3, have their last source sector held for 1,000 cycles while a lane
+       operation links both as A and B. A COPY accepted between the
+       producers and the reader faults on its held source, and a lane
+       operation between that COPY and the reader has its source held until
+       the fault is taken, so the lanes never read the reader's operands.
+       The producers complete first, and the reader is cancelled while it
+       holds six link uses in three banks. Neither destination may be read
+       from the vault, and no cancelled command may write. Before and after,
+       16 KiB adds with ENGINE_READ_TAGS at 32
        and every vault read held for 4,000 cycles are issued, and the most
        engine reads held on each port must lie within the bounds of the
        reset section of ``interface.rst`` (26 to 32 at four ports, 26 to 30
@@ -419,10 +431,14 @@ the group and partial last sectors. Each group is held and checked like
 ``lane_link``. The read count of every source sector is predicted by the
 link rule, with the walkers' order added: each port's walker visits the
 group in command order and sector order, and a sector that waits stops it
-until the release. A later link candidate on that port may then find its
-producer data-complete, so it is allowed to read once or not at all. No
-slot is given more than four links. Twelve free-running commands with
-host reads and writes over the same buffers follow each group.
+until the release. A later link candidate on that port, or one whose
+producer's result was still to be placed by such a walker, may then find
+its producer data-complete, so it is allowed to read once or not at all. No
+slot is given more than four links, and in every bank the sum that the
+Forwarding section of ``interface.rst`` gives for the link cap stays below
+26, counting a sector that may link or read in both banks. Twelve
+free-running commands with host reads and writes over the same buffers
+follow each group.
 ``random_fp_mix`` mixes FP commands
 with integer and move commands on both builds.
 

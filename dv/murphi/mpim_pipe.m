@@ -2,14 +2,14 @@
 -- values are versions: the number of the arrival that wrote a sector
 
 const
-  -- arrivals: 0 any command, 1 to 4 the commands of scripted()
+  -- arrivals: 0 any command, 1 to 6 the commands of scripted()
   Script: 0;
 
   NumPorts: 2;
-  NumSlots: 3;
+  NumSlots: 3 - (Script = 6 ? 1 : 0);
   Reserve: 1;
-  QueueDepth: 3 + (Script = 1 ? 1 : 0);
-  NumCmds: 3 + (Script = 1 ? 1 : 0);
+  QueueDepth: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
+  NumCmds: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
   NumSectors: 4;
   MaxLen: 2;
   LaneMaxLen: 1;
@@ -49,6 +49,18 @@ const
   -- a linked source is read by the lanes: 0 once its slot holds data,
   -- 1 once its slot is result-ready
   ReadyRule: 1;
+
+  -- bank of a linked slot: 0 the reader's own bank only, 1 any bank
+  LinkBank: 1;
+
+  -- the same-cycle refusal and the link cap look at: 0 the walker's own
+  -- bank, 1 the bank that holds the slot
+  RefuseBank: 1;
+  CapBank: 1;
+
+  -- the lanes give a linked B use back: 0 by slot alone, leaving the
+  -- reader's record of it, 1 under its own identity
+  UseRule: 1;
 
 type
   port_t: 0 .. NumPorts - 1;
@@ -254,10 +266,14 @@ begin
   return c < head | cmds[c].seen_complete;
 end;
 
--- the producer's result lies in the bank of each sector it writes
-function home(c: cmd_t): boolean;
+-- bank of a producer's result for index j, unless its COPY source is linked
+function result_bank(c: cmd_t; j: index_t): port_t;
 begin
-  return port_of(cmds[c].a, 0) = port_of(cmds[c].d, 0);
+  if cmds[c].op = Lane & cmds[c].src_a[j] = SrcLinked & FreshBank = 1 then
+    return port_of(cmds[c].d, j);
+  else
+    return port_of(cmds[c].a, j);
+  endif;
 end;
 
 -- the key under which a producer's result for index j is held
@@ -267,6 +283,34 @@ begin
     return OperandResult;
   else
     return OperandA;
+  endif;
+end;
+
+function holds(r: ref_rec; b: port_t; sl: slot_t): boolean;
+begin
+  return !isundefined(r.slot) & r.bank = b & r.slot = sl;
+end;
+
+-- the slot that holds a producer's result for index j; a COPY whose source
+-- linked passes on the slot it linked to, until its own writeback reads it
+function link_target(q: cmd_t; j: index_t; b: port_t; sl: slot_t): boolean;
+begin
+  if slots[b][sl].state = SlotFree then
+    return false;
+  elsif cmds[q].op = Copy & cmds[q].src_a[j] = SrcLinked then
+    return holds(cmds[q].a_ref[j], b, sl);
+  else
+    return slots[b][sl].owner = q & slots[b][sl].operand = result_operand(q, j)
+           & slots[b][sl].index = j;
+  endif;
+end;
+
+function target_bank(q: cmd_t; j: index_t): port_t;
+begin
+  if cmds[q].op = Copy & cmds[q].src_a[j] = SrcLinked & !isundefined(cmds[q].a_ref[j].bank) then
+    return cmds[q].a_ref[j].bank;
+  else
+    return result_bank(q, j);
   endif;
 end;
 
@@ -496,6 +540,12 @@ end;
 -- stay held.
 -- Script 4: a lane operation links A to the in-place result of the lane
 -- operation ahead of it, while that result is still in the lanes.
+-- Script 5: script 2 with the producer's slot in bank 1, so the lane B link
+-- and the COPY link are taken by the walker of port 0 in another bank.
+-- Script 6: two producers hold both slots of bank 0, a COPY of a port-0
+-- sector waits for one of them as the oldest command still allocating, and
+-- two COPYs on port 1 read the producers' destinations, which their walker
+-- could link into bank 0.
 function scripted(n: cmd_t; op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t): boolean;
 begin
   if op = Copy & b != 0 then
@@ -530,11 +580,25 @@ begin
     case 2: return op = Copy & a = 0 & d = 0 & len = 1;
     else return op = Lane & a = 2 & b = 0 & d = 1 & len = 1;
     endswitch;
-  else
+  elsif Script = 4 then
     switch n
     case 1: return op = Lane & a = 0 & b = 1 & d = 2 & len = 1;
     case 2: return op = Lane & a = 2 & b = 3 & d = 1 & len = 1;
     else return op = Copy & a = 1 & d = 0 & len = 1;
+    endswitch;
+  elsif Script = 5 then
+    switch n
+    case 1: return op = Copy & a = 1 & d = 2 & len = 1;
+    case 2: return op = Lane & a = 3 & b = 2 & d = 0 & len = 1;
+    else return op = Copy & a = 2 & d = 1 & len = 1;
+    endswitch;
+  else
+    switch n
+    case 1: return op = Copy & a = 0 & d = 3 & len = 1;
+    case 2: return op = Copy & a = 2 & d = 1 & len = 1;
+    case 3: return op = Copy & a = 0 & d = 2 & len = 1;
+    case 4: return op = Copy & a = 3 & d = 0 & len = 1;
+    else return op = Copy & a = 1 & d = 3 & len = 1;
     endswitch;
   endif;
 end;
@@ -709,11 +773,12 @@ var
   s: slot_t;
   t: tag_t;
   fb: port_t;
+  hb: port_t;
+  cb: port_t;
   x: sector_t;
   r: ref_rec;
   ra: ref_rec;
   rb: ref_rec;
-  key: operand_t;
   read_cmd: count_t;
   read_index: index_t;
   a_ready: boolean;
@@ -862,7 +927,9 @@ begin
       endif;
       released[NumPorts + 1] := true;
       released_ref[NumPorts + 1] := rb;
-      undefine cmds[c].b_ref[i];
+      if UseRule = 1 | cmds[c].src_b[i] != SrcLinked then
+        undefine cmds[c].b_ref[i];
+      endif;
       read_cmd := c;
       read_index := i;
       if lane_index + 1 < cmds[c].len then
@@ -913,30 +980,42 @@ begin
           if !seen_complete(q) & covers(q, x) then
             -- held by the producer: link, or wait until it is data-complete
             found := true;
-            if (cmds[c].op = Copy | LaneLinks = 1) & home(q) & !fetch_refused[p] then
-              j := cover_index(q, x);
-              key := result_operand(q, j);
+            j := cover_index(q, x);
+            hb := target_bank(q, j);
+            if (cmds[c].op = Copy | LaneLinks = 1) & (LinkBank = 1 | hb = p) & !fetch_refused[p] then
               fetch_refused[p] := true;
               for sl: slot_t do
-                if slots[p][sl].state != SlotFree & slots[p][sl].owner = q
-                   & slots[p][sl].operand = key & slots[p][sl].index = j then
-                  busy := exists k: release_t do released[k] & released_ref[k].bank = p
+                if link_target(q, j, hb, sl) then
+                  -- the check and the use are taken in the bank that holds the slot
+                  if RefuseBank = 1 then
+                    cb := hb;
+                  else
+                    cb := p;
+                  endif;
+                  busy := exists k: release_t do released[k] & released_ref[k].bank = cb
                                                  & released_ref[k].slot = sl
                                                  & (RefuseRule = 1 | k < NumPorts) end;
                   cover "link refused, slot released in the same cycle" busy;
-                  if !busy & cap_ok(p, sl, c, oldest) then
-                    slots[p][sl].uses := slots[p][sl].uses + 1;
-                    slots[p][sl].linked := true;
-                    added[p][sl] := added[p][sl] + 1;
+                  if CapBank = 0 then
+                    cb := p;
+                  else
+                    cb := hb;
+                  endif;
+                  if !busy & cap_ok(cb, sl, c, oldest) then
+                    cover "link to a slot in another bank" hb != p;
+                    cover "link to a slot that a linked COPY passes on" slots[hb][sl].owner != q;
+                    slots[hb][sl].uses := slots[hb][sl].uses + 1;
+                    slots[hb][sl].linked := true;
+                    added[hb][sl] := added[hb][sl] + 1;
                     if CapRule = 2 then
-                      slots[p][sl].reader := c;
+                      slots[hb][sl].reader := c;
                     endif;
                     if visit_kind(v) = 0 then
-                      cmds[c].a_ref[i].bank := p;
+                      cmds[c].a_ref[i].bank := hb;
                       cmds[c].a_ref[i].slot := sl;
                       cmds[c].src_a[i] := SrcLinked;
                     else
-                      cmds[c].b_ref[i].bank := p;
+                      cmds[c].b_ref[i].bank := hb;
                       cmds[c].b_ref[i].slot := sl;
                       cmds[c].src_b[i] := SrcLinked;
                     endif;
@@ -1098,11 +1177,6 @@ begin
     endfor;
     clear_all();
   endif;
-end;
-
-function holds(r: ref_rec; b: port_t; sl: slot_t): boolean;
-begin
-  return !isundefined(r.slot) & r.bank = b & r.slot = sl;
 end;
 
 -- every use of a slot is its owner's or a link reader's, until the read

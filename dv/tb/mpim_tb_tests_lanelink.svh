@@ -2,14 +2,12 @@
 
 // link rule
 // A source sector links when its operand meets exactly one older queued writer, that writer
-// writes the whole sector, is not data-complete, and holds its result in the sector's bank.
-// An operand that meets two or more writers makes the whole command wait. The tests hold every
-// writer of a group short of data-complete, and give a slot at most LinkUsesPerSlot links,
-// below the use limit at which a link is refused.
-// +COPY_LINKS_ONLY predicts the older rule, under which only source A of a COPY links. It checks
-// the predictor against a design without lane links and is never set in the test list.
-bit link_lane_sources = !$test$plusargs("COPY_LINKS_ONLY");
+// writes the whole sector, is not data-complete, and holds its result in the buffer, in any
+// bank. An operand that meets two or more writers makes the whole command wait. The tests hold
+// every writer of a group short of data-complete, give a slot at most LinkUsesPerSlot links,
+// below the use limit, and keep every bank below the link cap.
 localparam int unsigned LinkUsesPerSlot = 4;
+localparam int unsigned LinkCapCount = 32 - 6;
 localparam int unsigned LaneLinkHoldCycles = 1000;
 localparam int unsigned LaneLinkSectors = NumPorts >= 16 ? 16 : 2 * NumPorts;
 
@@ -23,16 +21,32 @@ typedef struct {
   bit b_scalar;
 } chain_cmd_t;
 
-// commands of the group, oldest first, and for each sector index whether its source A
-// linked (1), was read (0) or may do either (2)
+typedef enum int {
+  OutcomeRead,
+  OutcomeLink,
+  OutcomeWait,
+  OutcomeMaybe
+} chain_outcome_e;
+
+// where a writer's result for one sector index lies while the group is held
+typedef struct {
+  bit in_buffer;
+  bit certain;
+  logic [31:0] slot;
+  int unsigned banks[$];
+} chain_result_t;
+
+// commands of the group, oldest first, and each one's results by sector index
 chain_cmd_t chain_cmds[$];
 string chain_labels[$];
-int chain_a_state[int][int unsigned];
+chain_result_t chain_results[int][int unsigned];
 int unsigned chain_link_uses[logic [31:0]];
+int unsigned chain_bank_count[NumPorts];
 
 // Each port's walker visits the group in command order, and a sector that waits stops it
-// until the release, so a later link on that port meets a producer that may be data-complete
-// by then. Such a sector may be read once or not at all.
+// until the release. A later link on that port, or to a result that such a walker had still
+// to place, meets a producer that may be data-complete by then, so it may be read once or not
+// at all.
 bit chain_port_blocked[NumPorts];
 
 // vault reads allowed while the group is held, the fewest and most in all, and each sector's name
@@ -40,13 +54,6 @@ int unsigned chain_reads_held[logic [31:0]];
 int unsigned chain_reads_min[logic [31:0]];
 int unsigned chain_reads_max[logic [31:0]];
 string chain_sector_name[logic [31:0]];
-
-typedef enum int {
-  OutcomeRead,
-  OutcomeLink,
-  OutcomeWait,
-  OutcomeMaybe
-} chain_outcome_e;
 
 function automatic bit chain_reads_a(chain_cmd_t cmd);
   return cmd.opcode != OpFill;
@@ -73,20 +80,6 @@ function automatic chain_cmd_t chain_decode(logic [511:0] desc);
   return cmd;
 endfunction
 
-// result of writer w for its sector index j lies in that sector's bank: 0 no, 1 yes, 2 either
-function automatic int chain_home(int w, int unsigned j);
-  chain_cmd_t writer = chain_cmds[w];
-  bit congruent = (writer.src_a - writer.dst) % NumPorts == 0;
-  int linked = chain_a_state[w].exists(j) ? chain_a_state[w][j] : 0;
-  if (writer.opcode == OpFill) return 1;
-
-  // a copy whose source linked passes on a slot that carries the older producer's key,
-  // a lane operation whose A linked writes a fresh slot in the destination's bank
-  if (writer.opcode == OpCopy) return linked == 1 || !congruent ? 0 : linked == 2 ? 2 : 1;
-  if (linked == 1 || congruent) return 1;
-  return linked == 2 ? 2 : 0;
-endfunction
-
 function automatic bit chain_overlaps(logic [31:0] first, int unsigned sectors, chain_cmd_t writer);
   return first < writer.dst + writer.sectors && writer.dst < first + sectors;
 endfunction
@@ -101,27 +94,34 @@ function automatic chain_index_q chain_writers(logic [31:0] first, int unsigned 
 endfunction
 
 // one source sector, before the walker order is applied
-function automatic chain_outcome_e chain_sector_outcome(chain_cmd_t cmd, int operand,
-                                                       logic [31:0] sector, chain_index_q writers,
+function automatic chain_outcome_e chain_sector_outcome(logic [31:0] sector, chain_index_q writers,
                                                        bit whole_wait);
-  bit may_link = cmd.opcode == OpCopy ? operand == 0 : link_lane_sources;
   int w;
   int unsigned j;
   int unsigned whole;
-  int home;
+  chain_result_t result;
   if (whole_wait) return OutcomeWait;
   if (writers.size() == 0 || !chain_overlaps(sector, 1, chain_cmds[writers[0]])) return OutcomeRead;
   w = writers[0];
   j = sector - chain_cmds[w].dst;
   whole = chain_cmds[w].sectors - (chain_cmds[w].partial ? 1 : 0);
-  home = chain_home(w, j);
-  if (!may_link || j >= whole || home == 0) return OutcomeWait;
-  if (home == 2 || chain_port_blocked[sector%NumPorts]) return OutcomeMaybe;
+  if (j >= whole) return OutcomeWait;
+  result = chain_results[w][j];
+
+  // a result not yet placed refuses the link, unless the reader's walker only gets there later
+  if (!result.in_buffer) return chain_port_blocked[sector%NumPorts] ? OutcomeMaybe : OutcomeWait;
+  if (!result.certain || chain_port_blocked[sector%NumPorts]) return OutcomeMaybe;
   return OutcomeLink;
 endfunction
 
+function automatic chain_result_t chain_source_result(logic [31:0] sector, chain_index_q writers);
+  chain_result_t none;
+  if (writers.size() == 0) return none;
+  return chain_results[writers[0]][sector-chain_cmds[writers[0]].dst];
+endfunction
+
 // predicted outcome of every source sector of cmd; returns 0 when a slot could pass the use
-// limit, and then changes nothing
+// limit or a bank the link cap, and then changes nothing
 function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
   chain_index_q writers[2];
   bit used[2];
@@ -129,10 +129,11 @@ function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
   bit whole_wait;
   bit blocked[NumPorts] = chain_port_blocked;
   int unsigned uses[logic [31:0]] = chain_link_uses;
+  int unsigned bank_count[NumPorts] = chain_bank_count;
   logic [31:0] sectors[$];
   chain_outcome_e outcomes[$];
   string names[$];
-  int a_state[int unsigned];
+  chain_result_t results[int unsigned];
   used[0] = chain_reads_a(cmd);
   used[1] = chain_reads_b(cmd);
   first[0] = cmd.src_a;
@@ -146,33 +147,81 @@ function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
   for (int unsigned i = 0; i < cmd.sectors; i++) begin
     chain_outcome_e outcome[2];
     logic [31:0] sector[2];
+    chain_result_t source[2];
+    chain_result_t result;
+    int unsigned dst_port = (cmd.dst + i) % NumPorts;
+    bit a_port_blocked;
     foreach (used[operand]) begin
       sector[operand] = first[operand] + i;
-      if (used[operand])
-        outcome[operand] = chain_sector_outcome(cmd, operand, sector[operand], writers[operand],
-                                                whole_wait);
+      if (used[operand]) begin
+        outcome[operand] = chain_sector_outcome(sector[operand], writers[operand], whole_wait);
+        if (!whole_wait) source[operand] = chain_source_result(sector[operand], writers[operand]);
+      end
     end
+    a_port_blocked = chain_port_blocked[sector[0]%NumPorts];
     if (used[0] && used[1] && sector[0] % NumPorts == sector[1] % NumPorts) begin
-      if (outcome[0] == OutcomeWait && outcome[1] == OutcomeLink) outcome[1] = OutcomeMaybe;
-      if (outcome[1] == OutcomeWait && outcome[0] == OutcomeLink) outcome[0] = OutcomeMaybe;
+      if (outcome[0] inside {OutcomeWait, OutcomeMaybe} && outcome[1] == OutcomeLink)
+        outcome[1] = OutcomeMaybe;
+      if (outcome[1] inside {OutcomeWait, OutcomeMaybe} && outcome[0] == OutcomeLink)
+        outcome[0] = OutcomeMaybe;
     end
+
+    // uses and bank counts of the sources, a slot for every read and a use for every link
     foreach (used[operand]) begin
       if (!used[operand]) continue;
+      if (outcome[operand] != OutcomeLink) bank_count[sector[operand]%NumPorts]++;
       if (outcome[operand] == OutcomeLink || outcome[operand] == OutcomeMaybe) begin
-        uses[sector[operand]] = uses.exists(sector[operand]) ? uses[sector[operand]] + 1 : 1;
-        if (uses[sector[operand]] > LinkUsesPerSlot) begin
+        logic [31:0] slot = source[operand].slot;
+        uses[slot] = uses.exists(slot) ? uses[slot] + 1 : 1;
+        if (uses[slot] > LinkUsesPerSlot) begin
           chain_port_blocked = blocked;
           return 1'b0;
         end
+        foreach (source[operand].banks[k]) bank_count[source[operand].banks[k]]++;
       end
-      if (outcome[operand] == OutcomeWait) chain_port_blocked[sector[operand]%NumPorts] = 1'b1;
-      if (operand == 0)
-        a_state[i] = outcome[0] == OutcomeLink ? 1 : outcome[0] == OutcomeMaybe ? 2 : 0;
+      if (outcome[operand] == OutcomeWait || outcome[operand] == OutcomeMaybe)
+        chain_port_blocked[sector[operand]%NumPorts] = 1'b1;
       sectors.push_back(sector[operand]);
       outcomes.push_back(outcome[operand]);
       names.push_back($sformatf("sector %0d of source %s of %s", i, operand == 0 ? "A" : "B", label));
     end
+
+    // where this command's own result for the index lies while the group is held
+    result.slot = cmd.dst + i;
+    result.in_buffer = 1'b1;
+    result.certain = 1'b1;
+    if (cmd.opcode == OpFill) begin
+      result.certain = !chain_port_blocked[dst_port];
+      result.banks.push_back(dst_port);
+      bank_count[dst_port]++;
+    end else begin
+      case (outcome[0])
+        OutcomeRead: begin
+          result.certain = !a_port_blocked;
+          result.banks.push_back(sector[0] % NumPorts);
+        end
+        OutcomeWait: result.in_buffer = 1'b0;
+        default: begin
+          result.certain = outcome[0] == OutcomeLink && !chain_port_blocked[dst_port];
+          if (cmd.opcode == OpCopy) begin
+            result.slot = source[0].slot;
+            result.banks = source[0].banks;
+            if (outcome[0] == OutcomeMaybe) result.banks.push_back(sector[0] % NumPorts);
+          end else begin
+            result.banks.push_back(dst_port);
+            if (outcome[0] == OutcomeMaybe) result.banks.push_back(sector[0] % NumPorts);
+            bank_count[dst_port]++;
+          end
+        end
+      endcase
+    end
+    results[i] = result;
   end
+  foreach (bank_count[bank])
+    if (bank_count[bank] >= LinkCapCount) begin
+      chain_port_blocked = blocked;
+      return 1'b0;
+    end
   if (whole_wait) foreach (chain_port_blocked[port]) chain_port_blocked[port] = 1'b1;
   if (!commit) begin
     chain_port_blocked = blocked;
@@ -180,6 +229,7 @@ function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
   end
 
   chain_link_uses = uses;
+  chain_bank_count = bank_count;
   foreach (sectors[n]) begin
     logic [31:0] sector = sectors[n];
     int writer = -1;
@@ -197,7 +247,7 @@ function automatic bit chain_predict(chain_cmd_t cmd, string label, bit commit);
     if (outcomes[n] == OutcomeRead || outcomes[n] == OutcomeWait) chain_reads_min[sector]++;
     if (outcomes[n] != OutcomeLink) chain_reads_max[sector]++;
   end
-  chain_a_state[chain_cmds.size()] = a_state;
+  chain_results[chain_cmds.size()] = results;
   chain_cmds.push_back(cmd);
   chain_labels.push_back(label);
   return 1'b1;
@@ -206,13 +256,14 @@ endfunction
 function automatic void chain_begin();
   chain_cmds.delete();
   chain_labels.delete();
-  chain_a_state.delete();
+  chain_results.delete();
   chain_link_uses.delete();
   chain_reads_held.delete();
   chain_reads_min.delete();
   chain_reads_max.delete();
   chain_sector_name.delete();
   foreach (chain_port_blocked[port]) chain_port_blocked[port] = 1'b0;
+  foreach (chain_bank_count[bank]) chain_bank_count[bank] = 0;
 endfunction
 
 // descriptors of a held group go out unpaced, since the group fits the queue

@@ -1,4 +1,4 @@
-// copy and lane readers of a producer whose result lies in the reader's own bank
+// copy and lane readers of one producer, with its result in the readers' banks or in others
 localparam int unsigned LinkHoldCycles = 1500;
 
 typedef enum int {
@@ -55,12 +55,9 @@ task automatic test_forward_link();
     wait_idle();
     reads_seen = engine_reads_of(d, sectors);
 
-    // every whole producer sector read as source a links, every other sector reads memory
-    case (kind)
-      LinkPartial: expected_reads = 1;
-      LinkOtherBank: expected_reads = reader_sectors;
-      default: expected_reads = 0;
-    endcase
+    // every whole producer sector read as source a links in whichever bank it lies, and the
+    // partial last sector is read once the producer is data-complete
+    expected_reads = kind == LinkPartial ? 1 : 0;
     $display("round %s: %0d of %0d reader sectors read from the vault (%0d while held)",
              kind.name(), reads_seen, reader_sectors, reads_held);
     if (reads_held != 0)

@@ -66,7 +66,7 @@ endfunction
 // rounds 0 and 1 hold the B responses of the producer's destination sectors, round 2 holds
 // WREADY on the one port of a single-sector producer while the readers write elsewhere.
 localparam int unsigned ForwardHoldCycles = 3000;
-localparam int unsigned ForwardLinkCycles = 300;
+localparam int unsigned ForwardLinkCycles = 1000;
 
 task automatic test_forward_hold();
   int unsigned forwarded_total = 0;
@@ -131,14 +131,15 @@ task automatic test_forward_hold();
              copy_when, lane_when);
     if (copy_write == 0 || lane_write == 0) tb_error("a reader never wrote its destination");
 
-    // The producer is short of data-complete and its result is in the readers' banks for the
-    // whole hold, so no reader sector is read while held and every copy sector links.
+    // The producer is short of data-complete for the whole hold, and its result stays in the
+    // buffer while its source read is held. Both readers are fetched in that window, so the
+    // copy's source and the lane reader's source B link in every sector.
     if (reads_held != 0)
       tb_error($sformatf("round %0d: %0d reads of the producer's destination while it was held",
                          round, reads_held));
-    if (forwarded < sectors)
+    if (forwarded < 2 * sectors)
       tb_error($sformatf("round %0d: %0d reader sectors linked, expected at least %0d", round,
-                         forwarded, sectors));
+                         forwarded, 2 * sectors));
   end
   $display("MEASURE forwarded_sectors %0d", forwarded_total);
 endtask

@@ -318,8 +318,10 @@ task automatic slot_capacity(string step, output port_counts_t peak);
 endtask
 
 // A cancelled reader holding links to two producers whose results lie in banks 1 to 3. The
-// producers' write responses are held, so they stay short of data-complete while the reader
-// is fetched, and an older copy faults on its held source.
+// producers' last source reads are held while the reader is fetched. A lane operation between
+// the faulting copy and the reader has its source held, so the lanes, which read in command
+// order, never reach the reader, and every one of its six link uses is still held when the
+// fault cancels it.
 task automatic test_link_flush();
   int unsigned length = 3 * 256;
   logic [39:0] s1;
@@ -329,6 +331,9 @@ task automatic test_link_flush();
   logic [39:0] d2;
   logic [39:0] z;
   logic [39:0] w;
+  logic [39:0] qa;
+  logic [39:0] qb;
+  logic [39:0] qd;
   logic [39:0] e;
   port_counts_t peak_before;
   port_counts_t peak_after;
@@ -342,38 +347,51 @@ task automatic test_link_flush();
   d2 = lane_link_operand(length, 1'b0);
   z  = lane_link_operand(256, 1'b0, 3 % NumPorts);
   w  = lane_link_operand(256, 1'b0, 2 % NumPorts);
+  qa = lane_link_operand(256, 1'b1, 3 % NumPorts);
+  qb = lane_link_operand(256, 1'b1, 3 % NumPorts);
+  qd = lane_link_operand(256, 1'b0, 3 % NumPorts);
   e  = lane_link_operand(length, 1'b0, 2 % NumPorts);
   inject_error(z[39:8], 1'b0);
   wait_idle();
   clear_order_monitors();
 
+  vault_hold_read_sector[s1[39:8]+2] = 1'b1;
+  vault_hold_read_sector[x2[39:8]+2] = 1'b1;
   vault_hold_read_sector[z[39:8]] = 1'b1;
-  hold_responses(d1, 3, 1'b1);
-  hold_responses(d2, 3, 1'b1);
+  vault_hold_read_sector[qa[39:8]] = 1'b1;
   issue(copy_descriptor(s1, d1, length), 1'b0);
   issue(lane_op(fp_or(OpFadd, OpAdd), fp_type(), x2, y2, d2, length), 1'b0);
   issue(copy_descriptor(z, w, 256), 1'b0);
+  issue(lane_op(fp_or(OpFadd, OpSub), fp_type(), qa, qb, qd, 256), 1'b0);
   issue(lane_op(fp_or(OpFmul, OpXor), fp_type(), d2, d1, e, length), 1'b0);
   wait_host_idle();
   repeat (CrossHoldCycles) @(posedge clk_i);
+  expect_unwritten("held", "d1", d1, 3);
+  expect_unwritten("held", "d2", d2, 3);
   void'(expect_reads("held", "d1", d1, 3, 0));
   void'(expect_reads("held", "d2", d2, 3, 0));
 
-  // the copy gets its error, then the producers complete and the fault is taken
+  // the producers complete, then the copy gets its error and the fault is taken while the
+  // lanes still wait for the blocking operation's source
+  vault_hold_read_sector.delete(s1[39:8] + 2);
+  vault_hold_read_sector.delete(x2[39:8] + 2);
+  repeat (CrossHoldCycles) @(posedge clk_i);
+  if (first_write_to(d1, 3) == 0 || first_write_to(d2, 3) == 0)
+    tb_error("a producer did not write its destination before the fault");
   vault_hold_read_sector.delete(z[39:8]);
-  repeat (300) @(posedge clk_i);
-  hold_responses(d1, 3, 1'b0);
-  hold_responses(d2, 3, 1'b0);
   wait_halted();
+  vault_hold_read_sector.delete(qa[39:8]);
   clear_fault();
   wait_idle();
   expect_unwritten("after the fault", "w", w, 1);
+  expect_unwritten("after the fault", "the blocking operation's destination", qd, 1);
   expect_unwritten("after the fault", "e", e, 3);
   void'(expect_reads("after the fault", "d1", d1, 3, 0));
   void'(expect_reads("after the fault", "d2", d2, 3, 0));
   check_records();
   check_image();
 
+  // a slot still held for the cancelled reader would lower its bank's figure by one
   slot_capacity("after the flush", peak_after);
   foreach (peak_after[port])
     if (peak_after[port] != peak_before[port])
@@ -441,6 +459,10 @@ task automatic test_reserve_links();
   logic [39:0] destinations;
   logic [39:0] waiting_source;
   logic [31:0] held;
+  int unsigned visits = ReserveSectors * (2 * lane_readers + copy_readers);
+  int unsigned bank0_visits;
+  int unsigned bank0_reads = 0;
+  int unsigned reads;
   if (NumPorts != 32 || QueueDepth < ReserveProducers + 1 + lane_readers) begin
     tb_error($sformatf(
              "reserve_links needs 32 ports and %0d queue entries, this build has %0d ports and %0d entries",
@@ -482,9 +504,24 @@ task automatic test_reserve_links();
   ));
   vault_hold_read_sector.delete(held);
   wait_idle();
-  $display("%0d producer destination sectors read by %0d lane readers and %0d copies",
-           engine_reads_of(destinations, ReserveProducers * ReserveSectors), lane_readers,
-           copy_readers);
+
+  // Some reader sectors must have linked. Of the reader sectors whose producer slot lies in
+  // bank 0 the figure is printed only, because how many links the cap lets in depends on
+  // which command was the oldest still allocating when each link was checked.
+  bank0_visits = 2 * (2 * lane_readers + copy_readers);
+  for (int n = 0; n < int'(ReserveProducers); n++)
+    bank0_reads += engine_reads_of(
+        destinations + 40'(n * length), 1
+    ) + engine_reads_of(
+        destinations + 40'(n * length + 256 * 32), 1
+    );
+  reads = engine_reads_of(destinations, ReserveProducers * ReserveSectors);
+  $display(
+      "%0d of %0d reader sectors read from the vault, %0d of the %0d whose producer slot lies in bank 0",
+      reads, visits, bank0_reads, bank0_visits);
+  if (reads >= visits) tb_error("no reader sector linked to a producer's result");
+  check_records();
+  check_image();
 endtask
 
 `MPIM_TB_TEST(lane_clash)
