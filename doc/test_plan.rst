@@ -388,12 +388,12 @@ test lasts long enough to be seen at the ports.
    * - flush of a cancelled reader
      - A COPY and an add of three sectors, whose results lie in banks 1 to
        3, have their last source sector held for 1,000 cycles while a lane
-       operation links both as A and B. A COPY accepted between the
-       producers and the reader faults on its held source, and a lane
-       operation between that COPY and the reader has its source held until
-       the fault is taken, so the lanes never read the reader's operands.
-       The producers complete first, and the reader is cancelled while it
-       holds six link uses in three banks. Neither destination may be read
+       operation links both as A and B. Its operands start one sector
+       ahead of the producers' destinations, and its first source A sector
+       is held until the fault is taken, so the lanes never pass its first
+       sector. A COPY accepted between the producers and the reader faults
+       on its held source after the producers complete, and the reader is
+       cancelled while it holds six link uses in three banks. Neither destination may be read
        from the vault, and no cancelled command may write. Before and after,
        16 KiB adds with ENGINE_READ_TAGS at 32
        and every vault read held for 4,000 cycles are issued, and the most

@@ -268,7 +268,9 @@ endfunction
 
 // descriptors of a held group go out unpaced, since the group fits the queue
 task automatic chain_issue(logic [511:0] desc, string label);
-  void'(chain_predict(chain_decode(desc), label, 1'b1));
+  if (!chain_predict(chain_decode(desc), label, 1'b1))
+    tb_error($sformatf("%s could pass the use limit or the link cap, so its reads are not predicted",
+                       label));
   if (verbose)
     $display("%0d: %s opcode %02h type %0d length %0d a %h b %h d %h b_scalar %0d", cycle, label,
              desc[7:0], desc[11:8], desc[95:64], desc[167:128], desc[231:192], desc[295:256],

@@ -318,10 +318,10 @@ task automatic slot_capacity(string step, output port_counts_t peak);
 endtask
 
 // A cancelled reader holding links to two producers whose results lie in banks 1 to 3. The
-// producers' last source reads are held while the reader is fetched. A lane operation between
-// the faulting copy and the reader has its source held, so the lanes, which read in command
-// order, never reach the reader, and every one of its six link uses is still held when the
-// fault cancels it.
+// producers' last source reads are held while the reader is fetched. The reader's operands
+// start one sector ahead of the producers' destinations, and its first source A sector is held
+// until the fault is taken, so the lanes never pass its first sector and every one of its six
+// link uses is still held when an older copy faults and cancels it.
 task automatic test_link_flush();
   int unsigned length = 3 * 256;
   logic [39:0] s1;
@@ -331,9 +331,6 @@ task automatic test_link_flush();
   logic [39:0] d2;
   logic [39:0] z;
   logic [39:0] w;
-  logic [39:0] qa;
-  logic [39:0] qb;
-  logic [39:0] qd;
   logic [39:0] e;
   port_counts_t peak_before;
   port_counts_t peak_after;
@@ -341,16 +338,13 @@ task automatic test_link_flush();
   slot_capacity("before the flush", peak_before);
 
   s1 = lane_link_operand(length, 1'b1, 1 % NumPorts);
-  d1 = lane_link_operand(length, 1'b0);
+  d1 = lane_link_operand(length + 256, 1'b1, NumPorts - 1) + 256;
   x2 = lane_link_operand(length, 1'b1, 1 % NumPorts);
   y2 = lane_link_operand(length, 1'b1, 2 % NumPorts);
-  d2 = lane_link_operand(length, 1'b0);
+  d2 = lane_link_operand(length + 256, 1'b1, NumPorts - 1) + 256;
   z  = lane_link_operand(256, 1'b0, 3 % NumPorts);
   w  = lane_link_operand(256, 1'b0, 2 % NumPorts);
-  qa = lane_link_operand(256, 1'b1, 3 % NumPorts);
-  qb = lane_link_operand(256, 1'b1, 3 % NumPorts);
-  qd = lane_link_operand(256, 1'b0, 3 % NumPorts);
-  e  = lane_link_operand(length, 1'b0, 2 % NumPorts);
+  e  = lane_link_operand(length + 256, 1'b0, 2 % NumPorts);
   inject_error(z[39:8], 1'b0);
   wait_idle();
   clear_order_monitors();
@@ -358,12 +352,11 @@ task automatic test_link_flush();
   vault_hold_read_sector[s1[39:8]+2] = 1'b1;
   vault_hold_read_sector[x2[39:8]+2] = 1'b1;
   vault_hold_read_sector[z[39:8]] = 1'b1;
-  vault_hold_read_sector[qa[39:8]] = 1'b1;
+  vault_hold_read_sector[d2[39:8]-1] = 1'b1;
   issue(copy_descriptor(s1, d1, length), 1'b0);
   issue(lane_op(fp_or(OpFadd, OpAdd), fp_type(), x2, y2, d2, length), 1'b0);
   issue(copy_descriptor(z, w, 256), 1'b0);
-  issue(lane_op(fp_or(OpFadd, OpSub), fp_type(), qa, qb, qd, 256), 1'b0);
-  issue(lane_op(fp_or(OpFmul, OpXor), fp_type(), d2, d1, e, length), 1'b0);
+  issue(lane_op(fp_or(OpFmul, OpXor), fp_type(), d2 - 256, d1 - 256, e, length + 256), 1'b0);
   wait_host_idle();
   repeat (CrossHoldCycles) @(posedge clk_i);
   expect_unwritten("held", "d1", d1, 3);
@@ -372,7 +365,7 @@ task automatic test_link_flush();
   void'(expect_reads("held", "d2", d2, 3, 0));
 
   // the producers complete, then the copy gets its error and the fault is taken while the
-  // lanes still wait for the blocking operation's source
+  // reader's first sector is still held
   vault_hold_read_sector.delete(s1[39:8] + 2);
   vault_hold_read_sector.delete(x2[39:8] + 2);
   repeat (CrossHoldCycles) @(posedge clk_i);
@@ -380,12 +373,11 @@ task automatic test_link_flush();
     tb_error("a producer did not write its destination before the fault");
   vault_hold_read_sector.delete(z[39:8]);
   wait_halted();
-  vault_hold_read_sector.delete(qa[39:8]);
+  vault_hold_read_sector.delete(d2[39:8] - 1);
   clear_fault();
   wait_idle();
   expect_unwritten("after the fault", "w", w, 1);
-  expect_unwritten("after the fault", "the blocking operation's destination", qd, 1);
-  expect_unwritten("after the fault", "e", e, 3);
+  expect_unwritten("after the fault", "e", e, 4);
   void'(expect_reads("after the fault", "d1", d1, 3, 0));
   void'(expect_reads("after the fault", "d2", d2, 3, 0));
   check_records();
