@@ -96,8 +96,9 @@ PIPE_SCRIPTS := 1:ProducerRule=0:copy_writes_a_wrong_version \
   3:CapRule=0,FreshOrder=1,FreshRule=0:engine_stuck \
   4:ReadyRule=0:lanes_read_a_wrong_A_version \
   5:RefuseBank=0:use_count_matches_the_holders \
-  5:UseRule=0:use_count_matches_the_holders \
-  6:CapBank=0:engine_stuck
+  6:CapBank=0:engine_stuck \
+  7:UseRule=0:use_count_matches_the_holders \
+  7:FlushRule=0:use_count_matches_the_holders
 
 model-pipe-scripts:
 	@mkdir -p $(BUILD_DIR)/murphi

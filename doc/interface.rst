@@ -518,41 +518,45 @@ before, or at the link cap of the bank that holds the slot, and a refused
 reader waits until the producer is data-complete and then reads memory.
 Every use is held under its reader's identity (command, sector index and
 operand), and the lanes and the writeback give back exactly the use they
-end. The visit after a link of a lane operation's source
-A allocates a fresh result slot in the same bank, under the test of any
-allocation: more free slots than the reserve, or any free slot for the
-oldest command still allocating. The lanes read a linked source once its
-slot is result-ready, which ends the reader's use of it, and write the
-result into the fresh slot, from which the writeback writes D. A linked B
-takes no slot. A linked slot whose owner is data-complete drops its key and
-is freed when its last use ends.
+end. In script 7 the reads of the second command get an error response,
+which stops it and every later command. A stopped command issues no more
+reads or links, the frontier stops at it and the lanes skip it, and once
+its reads are back and the lanes are past it, its flush gives back every
+use that it still records, which the same-cycle refusal of a link also
+sees. The visit after a link of a lane operation's source A allocates a
+fresh result slot in the same bank, under the test of any allocation: more
+free slots than the reserve, or any free slot for the oldest command still
+allocating. The lanes read a linked source once its slot is result-ready,
+which ends the reader's use of it, and write the result into the fresh
+slot, from which the writeback writes D. A linked B takes no slot. A linked
+slot whose owner is data-complete drops its key and is freed when its last
+use ends.
 
 The model checks slot states, that every use count equals the uses that
-readers and owners record as held and
-that a slot is freed exactly when its last use ends, that the lanes and
-every COPY read the version that arrival order gives, that every lane
-result written to D is the command's own, the final image, and that the
-engine never stops while work is left and the vault owes nothing. With the
-built link cap (more free slots than the reserve) a fresh slot requested
-right after its link always finds more free slots than the reserve, and the
-model asserts this.
+readers and owners record as held and that a slot is freed exactly when its
+last use ends, that the lanes and every COPY read the version that arrival
+order gives, that every lane result written to D is the command's own, the
+final image, and that the engine never stops while work is left and the
+vault owes nothing, and that every slot is free at the end of a run. With
+the built link cap (more free slots than the reserve) a fresh slot
+requested right after its link always finds more free slots than the
+reserve, and the model asserts this.
 
-It leaves out FILL, scalar B, faults and the flushes of cancelled readers
-(``link_flush`` covers them in simulation), host accesses, partial sectors,
-the completion ring, the
-use-count limit, lane operations of more than one sector, more than one
-sector of a command per bank, the sub-bank placement of B slots and the
-latencies of the RTL beyond one lanes stage.
-To keep ``make model`` within five minutes, the default run also leaves out
-a first COPY that writes other sectors than 2 and 3, a COPY onto its own
-source, and a lane operation whose destination is its own A or B sector or
-whose A and B are one sector. A command that overwrites its own source is
-left to the simulations (``overlap_offset`` and ``random_overlap``). The
-scripted runs keep their own commands. The constants ``CapRule``,
-``ProducerRule``, ``LaneLinks``, ``FreshRule``, ``FreshOrder``,
-``FreshBank``, ``RefuseRule``, ``ReadyRule``, ``LinkBank``, ``RefuseBank``,
-``CapBank`` and ``UseRule`` select the rules, and ``Script`` selects a fixed
-set of commands.
+It leaves out FILL, scalar B, host accesses, partial sectors, the
+completion ring, the use-count limit, lane operations of more than one
+sector, more than one sector of a command per bank, the sub-bank placement
+of B slots and the latencies of the RTL beyond one lanes stage. To keep
+``make model`` within five minutes, the default run also leaves out a first
+COPY that writes other sectors than 2 and 3, a COPY onto its own source,
+and a lane operation whose destination is its own A or B sector or whose A
+and B are one sector. A command that overwrites its own source is left to
+the simulations (``overlap_offset`` and ``random_overlap``). The scripted
+runs keep their own commands. The constants ``CapRule``, ``ProducerRule``,
+``LaneLinks``, ``FreshRule``, ``FreshOrder``, ``FreshBank``,
+``RefuseRule``, ``ReadyRule``, ``LinkBank``, ``RefuseBank``, ``CapBank``,
+``UseRule`` and ``FlushRule`` select the rules, and ``Script`` selects a
+fixed set of commands. Faults run in script 7 only, so the default run
+leaves them out.
 
 =============== ============================================= ======================
 Script          Commands                                      Rule changed, outcome
@@ -573,14 +577,17 @@ Script          Commands                                      Rule changed, outc
 5               script 2 with the producer's slot in bank 1,  ``RefuseBank = 0``,
                 so both links are taken across banks          use count differs
                                                               from its holders
-5               the same                                      ``UseRule = 0``,
-                                                              use count differs
-                                                              from its holders
 6 (5 commands,  two producers hold both slots of bank 0, a    ``CapBank = 0``,
 2 slots per     COPY of a port-0 sector waits for one as the  engine stuck
 bank)           oldest command still allocating, and two
                 COPYs on port 1 read the producers'
                 destinations
+7 (4 slots per  a lane operation links A and B to the two     ``UseRule = 0``,
+bank)           results of a COPY, in banks 0 and 1, behind   use count differs
+                a COPY whose read gets an error response      from its holders
+7               the same                                      ``FlushRule = 0``,
+                                                              use count differs
+                                                              from its holders
 =============== ============================================= ======================
 
 ``make model-pipe-scripts`` runs every script with the built rules and with
@@ -597,13 +604,22 @@ command still allocating may take the reserve for its fresh slot
 because the fresh slot is allocated in the walker's own bank. The fresh
 slot in the destination's bank (``FreshBank = 1``) was run on script 3 only
 and passes it with every fresh rule. Script 4 is case DR1 of the design
-review with a lane reader. The default run explores 326,610 states with no
-error and reaches every cover. ``make model`` runs each model on two threads
-(``MURPHI_THREADS``). On a shared eight-core host under a load of about 30,
-the pipeline model took 115 s and the message model 27 s, and the whole
-target 253 s with compilation. Before the cut, the default run explored
-4,454,999 states and took 680 s on two threads of the same host under a load
-of about 18.
+review with a lane reader. In script 5 a refusal that looks for releases
+in the walker's own bank misses the lanes' release in the bank that holds
+the slot. Script 6 is case AR5 of the design review at two slots per bank:
+with the cap tested in the walker's bank, the two COPYs link into bank 0,
+their uses outlive the producers, and the waiting COPY never gets a slot.
+In script 7 a B use given back by the lanes by slot alone, or a flush that
+drops its link records without giving the uses back, leaves the slot's
+count above the uses that are recorded as held.
+
+The default run explores 355,456 states with no error and reaches every
+cover. ``make model`` runs each model on two threads (``MURPHI_THREADS``).
+On a shared eight-core host under a load of about 25, the pipeline model
+took 60 s and the message model 20 s, and the whole target 117 s with
+compilation. ``make model-pipe-scripts`` took 442 s. Before the cut, the
+default run explored 4,454,999 states and took 680 s on two threads of the
+same host under a load of about 18, before links across banks were added.
 
 Vault side
 ----------

@@ -2,13 +2,15 @@
 -- values are versions: the number of the arrival that wrote a sector
 
 const
-  -- arrivals: 0 any command, 1 to 6 the commands of scripted()
+  -- arrivals: 0 any command, 1 to 7 the commands of scripted()
   Script: 0;
 
   NumPorts: 2;
-  NumSlots: 3 - (Script = 6 ? 1 : 0);
+  NumSlots: 3 - (Script = 6 ? 1 : 0) + (Script = 7 ? 1 : 0);
   Reserve: 1;
   QueueDepth: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
+  -- reads of this command return an error response (script 7 only)
+  ErrorCmd: (Script = 7 ? 2 : 0);
   NumCmds: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
   NumSectors: 4;
   MaxLen: 2;
@@ -61,6 +63,10 @@ const
   -- the lanes give a linked B use back: 0 by slot alone, leaving the
   -- reader's record of it, 1 under its own identity
   UseRule: 1;
+
+  -- the flush of a stopped command gives back: 0 the uses of the slots it
+  -- owns and drops its link records, 1 every use that it still records
+  FlushRule: 1;
 
 type
   port_t: 0 .. NumPorts - 1;
@@ -128,6 +134,9 @@ type
     result_ref: array [index_t] of ref_rec;
     written: array [index_t] of boolean;
     seen_complete: boolean;
+    flushed: boolean;
+    -- the expected image before this command, kept for a fault
+    before: array [sector_t] of version_t;
   end;
 
   tag_rec: record
@@ -164,6 +173,8 @@ var
   flight_index: index_t;
   memory: array [sector_t] of version_t;
   golden: array [sector_t] of version_t;
+  -- the faulting command; it and every later one write nothing
+  halt: count_t;
 
 function port_of(s: sector_t; i: index_t): port_t;
 begin
@@ -247,10 +258,18 @@ begin
   return 0;
 end;
 
+function stopped(c: cmd_t): boolean;
+begin
+  return halt != 0 & c >= halt;
+end;
+
 function data_complete(c: cmd_t): boolean;
 begin
   if c < head then
     return true;
+  endif;
+  if stopped(c) then
+    return cmds[c].flushed;
   endif;
   for i: index_t do
     if i < cmds[c].len & !cmds[c].written[i] then
@@ -436,6 +455,11 @@ end;
 function frontier(): ptr_t;
 begin
   for c: cmd_t do
+    if c >= head & c <= count & stopped(c) then
+      return c;
+    endif;
+  endfor;
+  for c: cmd_t do
     if c >= head & c <= count then
       for i: index_t do
         if i < cmds[c].len then
@@ -512,6 +536,7 @@ begin
     memory[s] := 0;
     golden[s] := 0;
   endfor;
+  halt := 0;
   for c: cmd_t do
     undefine cmds[c];
   endfor;
@@ -546,6 +571,10 @@ end;
 -- sector waits for one of them as the oldest command still allocating, and
 -- two COPYs on port 1 read the producers' destinations, which their walker
 -- could link into bank 0.
+-- Script 7: a lane operation links A and B to the two results of the first
+-- COPY, in banks 0 and 1, behind a COPY whose read gets an error, so the
+-- lane operation is flushed with its links held or after the lanes have
+-- given them back.
 function scripted(n: cmd_t; op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t): boolean;
 begin
   if op = Copy & b != 0 then
@@ -591,6 +620,12 @@ begin
     case 1: return op = Copy & a = 1 & d = 2 & len = 1;
     case 2: return op = Lane & a = 3 & b = 2 & d = 0 & len = 1;
     else return op = Copy & a = 2 & d = 1 & len = 1;
+    endswitch;
+  elsif Script = 7 then
+    switch n
+    case 1: return op = Copy & a = 0 & d = 2 & len = 2;
+    case 2: return op = Copy & a = 1 & d = 0 & len = 1;
+    else return op = Lane & a = 2 & b = 3 & d = 1 & len = 1;
     endswitch;
   else
     switch n
@@ -649,6 +684,14 @@ ruleset op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t do
     cmds[c].d := d;
     cmds[c].len := len;
     cmds[c].seen_complete := false;
+    cmds[c].flushed := false;
+    for x: sector_t do
+      if Script = 7 then
+        cmds[c].before[x] := golden[x];
+      else
+        undefine cmds[c].before[x];
+      endif;
+    endfor;
     meet(c, a, len, live_a, producer);
     cmds[c].producer_a := producer;
     if op = Lane then
@@ -690,7 +733,7 @@ ruleset op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t do
       undefine cmds[c].result_ref[i];
     endfor;
     for i: index_t do
-      if i < len then
+      if i < len & halt = 0 then
         if op = Copy then
           golden[sector_of(d, i)] := cmds[c].expect_a[i];
         else
@@ -723,6 +766,13 @@ ruleset p: port_t; t: tag_t do
       cmds[c].src_a[i] := SrcInSlot;
     endif;
     assert slots[r.bank][r.slot].state = SlotFilling "fill of a slot that is not filling";
+    if c = ErrorCmd & halt = 0 then
+      -- a fault: this command and every later one are stopped and write nothing
+      halt := c;
+      for x: sector_t do
+        golden[x] := cmds[c].before[x];
+      endfor;
+    endif;
     if cmds[c].op = Copy then
       slots[r.bank][r.slot].state := SlotResultReady;
     else
@@ -789,6 +839,7 @@ var
   released_ref: array [release_t] of ref_rec;
   added: array [port_t] of array [slot_t] of uses_t;
   touched: array [port_t] of array [slot_t] of boolean;
+  flushed: array [port_t] of array [slot_t] of uses_t;
 begin
   progress := false;
   for k: release_t do
@@ -799,10 +850,11 @@ begin
     for sl: slot_t do
       added[b][sl] := 0;
       touched[b][sl] := false;
+      flushed[b][sl] := 0;
     endfor;
   endfor;
 
-  -- walkers pass commands without work at once
+  -- walkers pass commands without work, and stopped ones, at once
   for p: port_t do
     if fetch_ptr[p] < head then
       fetch_ptr[p] := head;
@@ -815,9 +867,10 @@ begin
     endif;
     for cc: cmd_t do
       if fetch_ptr[p] = cc & cc <= count then
-        if next_visit(cc, fetch_visit[p], p) = 3 * MaxLen then
+        if next_visit(cc, fetch_visit[p], p) = 3 * MaxLen | stopped(cc) then
           fetch_ptr[p] := cc + 1;
           fetch_visit[p] := 0;
+          fetch_refused[p] := false;
           progress := true;
         endif;
       endif;
@@ -836,7 +889,7 @@ begin
   endif;
   for cc: cmd_t do
     if lane_ptr = cc & cc <= count then
-      if cmds[cc].op = Copy then
+      if cmds[cc].op = Copy | stopped(cc) then
         lane_ptr := cc + 1;
         progress := true;
       endif;
@@ -845,6 +898,43 @@ begin
 
   oldest := oldest_allocating();
   release_at := frontier();
+
+  -- a stopped command whose reads are back and that the lanes have passed
+  -- gives back every use that it still records, each under its own identity
+  for cc: cmd_t do
+    if cc >= head & cc <= count then
+      if stopped(cc) & !cmds[cc].flushed & lane_ptr > cc & flight_cmd != cc
+         & forall pp: port_t do forall tg: tag_t do !(tags[pp][tg].busy & tags[pp][tg].cmd = cc) end end then
+        for ii: index_t do
+          if ii < cmds[cc].len then
+            if !isundefined(cmds[cc].a_ref[ii].slot) then
+              r := cmds[cc].a_ref[ii];
+              if FlushRule = 1 | cmds[cc].src_a[ii] != SrcLinked then
+                flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+              endif;
+              undefine cmds[cc].a_ref[ii];
+            endif;
+            if cmds[cc].op = Lane then
+              if !isundefined(cmds[cc].b_ref[ii].slot) then
+                r := cmds[cc].b_ref[ii];
+                if FlushRule = 1 | cmds[cc].src_b[ii] != SrcLinked then
+                  flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+                endif;
+                undefine cmds[cc].b_ref[ii];
+              endif;
+              if !isundefined(cmds[cc].result_ref[ii].slot) then
+                r := cmds[cc].result_ref[ii];
+                flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+                undefine cmds[cc].result_ref[ii];
+              endif;
+            endif;
+          endif;
+        endfor;
+        cmds[cc].flushed := true;
+        progress := true;
+      endif;
+    endif;
+  endfor;
 
   -- writeback walkers, in command order behind the frontier; uses end at
   -- the end of the cycle, so a link checked in this cycle sees the release
@@ -992,9 +1082,10 @@ begin
                   else
                     cb := p;
                   endif;
-                  busy := exists k: release_t do released[k] & released_ref[k].bank = cb
-                                                 & released_ref[k].slot = sl
-                                                 & (RefuseRule = 1 | k < NumPorts) end;
+                  busy := flushed[cb][sl] > 0
+                          | exists k: release_t do released[k] & released_ref[k].bank = cb
+                                                   & released_ref[k].slot = sl
+                                                   & (RefuseRule = 1 | k < NumPorts) end;
                   cover "link refused, slot released in the same cycle" busy;
                   if CapBank = 0 then
                     cb := p;
@@ -1100,6 +1191,16 @@ begin
   endfor;
   for b: port_t do
     for sl: slot_t do
+      if flushed[b][sl] > 0 then
+        assert slots[b][sl].state != SlotFree "flush of a free slot";
+        assert slots[b][sl].uses >= flushed[b][sl] "use count underflow";
+        slots[b][sl].uses := slots[b][sl].uses - flushed[b][sl];
+        touched[b][sl] := true;
+      endif;
+    endfor;
+  endfor;
+  for b: port_t do
+    for sl: slot_t do
       if touched[b][sl] & slots[b][sl].uses = added[b][sl] then
         free_slot(b, sl);
       endif;
@@ -1174,6 +1275,11 @@ begin
   if count = NumCmds & head = NumCmds + 1 then
     for sc: sector_t do
       assert memory[sc] = golden[sc] "final image differs from arrival order";
+    endfor;
+    for b: port_t do
+      for sl: slot_t do
+        assert slots[b][sl].state = SlotFree "slot held after the run";
+      endfor;
     endfor;
     clear_all();
   endif;
