@@ -155,8 +155,8 @@ step times are not those of a fresh clone.
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
 | Mutants | 30 rows of deliberate test bugs: 26 killed, M20 proved equivalent by eqy (25 s), M12 and M21 waived with their reasons, M43 and M44 survive (listed as known survivors; they were drawn this round and survived in that run) | `make mutants` |
 | CI time | 1,244 s on eight cores with 6,782 s of processor time (lint 389 s, elab 521 s, formal 182 s, tests 678 s, mutants 1,244 s), with the four-port builds reused from an interrupted run; the two-core time is not known | `.ci/run` |
-| Ordering protocol model | no error in 815,549 states, 27 s with two threads at load average about 30 | `make model` |
-| Pipeline model | default run cut to fit five minutes: no error in 326,610 states, 115 s with two threads at load average about 30, and 253 s for the whole target; each changed link rule of the four scripts fails and the built rules pass (440 s) | `make model`, `make model-pipe-scripts` |
+| Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
+| Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (442 s) | `make model`, `make model-pipe-scripts` |
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests at full size (`make test-full`) on the landed RTL, except
@@ -205,25 +205,27 @@ Each line is a missing feature, a failing test kept in the suite, a
 missed target or a weakness found by reasoning or by a probe. The failing
 tests are also listed in `dv/tests/known_issues.txt`.
 
-- Forwarding is not complete. `doc/interface.rst` now links source A and
+- Forwarding is not complete. `doc/interface.rst` links source A and
   source B of a lane operation and a COPY source to an older command's
   whole-sector result in any bank, but the RTL links only source A and a
   COPY source, and only when the producer's result lies in the reader's
   bank. Other sources wait until the producer is data-complete and read
   memory, which is correct but costs a vault round trip per dependent
   command. The lanes end a B use by slot alone, so a flush could not tell
-  whether a linked B use was already given back. `lane_link`,
-  `random_chain`, `cross_bank_link` and `shared_source` expect the links
-  and fail on those read counts only (listed); their images and records
-  match. `forward_link`, `lane_link` and the predictor of `random_chain`
-  still expect vault reads where the producer's result lies in another
-  bank, so they must change when cross-bank links are built. The single
-  read of a slot named by both sources (AR9) is in the lanes but no test
-  reaches it before B links exist.
-- `reserve_links` builds the AR5 deadlock case as far as the ports allow
-  (at most 30 of the 32 slots of bank 0 can be linked with the "only
-  queued writer" rule) and passes on this RTL, which cannot link across
-  banks, so it does not yet exercise the cap on link uses per bank.
+  whether a linked B use was already given back. The link tests predict
+  the links of the specification, so `lane_link`, `random_chain`,
+  `cross_bank_link`, `shared_source`, `forward_hold`, `forward_link`,
+  `link_flush` and `reserve_links` fail on this RTL on read counts or on
+  a missing link (listed), while their images and records match. The
+  single read of a slot named by both sources (AR9) is in the lanes but no
+  test reaches it before B links exist.
+- `link_b_error` passes on this RTL, because a reader that waits for the
+  faulting producer is cancelled before it reads, exactly like one that
+  linked, so the test cannot tell a link from a wait. `reserve_links`
+  requires only that some reader sector links and prints how many of the
+  46 reader sectors whose producer slot lies in bank 0 were read, because
+  the number of links the cap admits depends on which command is the
+  oldest still allocating when each link is checked.
 - The link cap refuses a link while a bank has only its reserve free, also
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap at a queue of three;
