@@ -617,7 +617,7 @@ The default run explores 355,456 states with no error and reaches every
 cover. ``make model`` runs each model on two threads (``MURPHI_THREADS``).
 On a shared eight-core host under a load of about 25, the pipeline model
 took 60 s and the message model 20 s, and the whole target 117 s with
-compilation. ``make model-pipe-scripts`` took 442 s. Before the cut, the
+compilation. ``make model-pipe-scripts`` took 489 s. Before the cut, the
 default run explored 4,454,999 states and took 680 s on two threads of the
 same host under a load of about 18, before links across banks were added.
 

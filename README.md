@@ -156,7 +156,7 @@ step times are not those of a fresh clone.
 | Mutants | 30 rows of deliberate test bugs: 26 killed, M20 proved equivalent by eqy (25 s), M12 and M21 waived with their reasons, M43 and M44 survive (listed as known survivors; they were drawn this round and survived in that run) | `make mutants` |
 | CI time | 1,244 s on eight cores with 6,782 s of processor time (lint 389 s, elab 521 s, formal 182 s, tests 678 s, mutants 1,244 s), with the four-port builds reused from an interrupted run; the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
-| Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (442 s) | `make model`, `make model-pipe-scripts` |
+| Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests at full size (`make test-full`) on the landed RTL, except
