@@ -214,12 +214,10 @@ tests are also listed in `dv/tests/known_issues.txt`.
   command. The lanes end a B use by slot alone, so a flush could not tell
   whether a linked B use was already given back. The link tests predict
   the links of the specification, so `lane_link`, `random_chain`,
-  `cross_bank_link`, `shared_source`, `forward_hold`, `forward_link` and
-  `link_flush` fail at four ports on this RTL on read counts (listed),
-  while their images and records match. `reserve_links`, which needs 32
-  ports, must fail here as well, because none of its readers can link
-  within its own bank, but the full-size lines were not run on this RTL
-  with the current tests. The
+  `cross_bank_link`, `shared_source`, `forward_hold`, `forward_link`,
+  `link_flush` and `reserve_links` fail on this RTL on read counts or on
+  a missing link, at four ports and at full size (listed), while their
+  images and records match. `link_b_error` and `link_use_limit` pass. The
   single read of a slot named by both sources (AR9) is in the lanes but no
   test reaches it before B links exist.
 - `link_b_error` passes on this RTL, because a reader that waits for the
