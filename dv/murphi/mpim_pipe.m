@@ -2,14 +2,16 @@
 -- values are versions: the number of the arrival that wrote a sector
 
 const
-  -- arrivals: 0 any command, 1 to 4 the commands of scripted()
+  -- arrivals: 0 any command, 1 to 7 the commands of scripted()
   Script: 0;
 
   NumPorts: 2;
-  NumSlots: 3;
+  NumSlots: 3 - (Script = 6 ? 1 : 0) + (Script = 7 ? 1 : 0);
   Reserve: 1;
-  QueueDepth: 3 + (Script = 1 ? 1 : 0);
-  NumCmds: 3 + (Script = 1 ? 1 : 0);
+  QueueDepth: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
+  -- reads of this command return an error response (script 7 only)
+  ErrorCmd: (Script = 7 ? 2 : 0);
+  NumCmds: 3 + (Script = 1 ? 1 : 0) + (Script = 6 ? 2 : 0);
   NumSectors: 4;
   MaxLen: 2;
   LaneMaxLen: 1;
@@ -49,6 +51,22 @@ const
   -- a linked source is read by the lanes: 0 once its slot holds data,
   -- 1 once its slot is result-ready
   ReadyRule: 1;
+
+  -- bank of a linked slot: 0 the reader's own bank only, 1 any bank
+  LinkBank: 1;
+
+  -- the same-cycle refusal and the link cap look at: 0 the walker's own
+  -- bank, 1 the bank that holds the slot
+  RefuseBank: 1;
+  CapBank: 1;
+
+  -- the lanes give a linked B use back: 0 by slot alone, leaving the
+  -- reader's record of it, 1 under its own identity
+  UseRule: 1;
+
+  -- the flush of a stopped command gives back: 0 the uses of the slots it
+  -- owns and drops its link records, 1 every use that it still records
+  FlushRule: 1;
 
 type
   port_t: 0 .. NumPorts - 1;
@@ -116,6 +134,9 @@ type
     result_ref: array [index_t] of ref_rec;
     written: array [index_t] of boolean;
     seen_complete: boolean;
+    flushed: boolean;
+    -- the expected image before this command, kept for a fault
+    before: array [sector_t] of version_t;
   end;
 
   tag_rec: record
@@ -152,6 +173,8 @@ var
   flight_index: index_t;
   memory: array [sector_t] of version_t;
   golden: array [sector_t] of version_t;
+  -- the faulting command; it and every later one write nothing
+  halt: count_t;
 
 function port_of(s: sector_t; i: index_t): port_t;
 begin
@@ -235,10 +258,18 @@ begin
   return 0;
 end;
 
+function stopped(c: cmd_t): boolean;
+begin
+  return halt != 0 & c >= halt;
+end;
+
 function data_complete(c: cmd_t): boolean;
 begin
   if c < head then
     return true;
+  endif;
+  if stopped(c) then
+    return cmds[c].flushed;
   endif;
   for i: index_t do
     if i < cmds[c].len & !cmds[c].written[i] then
@@ -254,10 +285,14 @@ begin
   return c < head | cmds[c].seen_complete;
 end;
 
--- the producer's result lies in the bank of each sector it writes
-function home(c: cmd_t): boolean;
+-- bank of a producer's result for index j, unless its COPY source is linked
+function result_bank(c: cmd_t; j: index_t): port_t;
 begin
-  return port_of(cmds[c].a, 0) = port_of(cmds[c].d, 0);
+  if cmds[c].op = Lane & cmds[c].src_a[j] = SrcLinked & FreshBank = 1 then
+    return port_of(cmds[c].d, j);
+  else
+    return port_of(cmds[c].a, j);
+  endif;
 end;
 
 -- the key under which a producer's result for index j is held
@@ -267,6 +302,34 @@ begin
     return OperandResult;
   else
     return OperandA;
+  endif;
+end;
+
+function holds(r: ref_rec; b: port_t; sl: slot_t): boolean;
+begin
+  return !isundefined(r.slot) & r.bank = b & r.slot = sl;
+end;
+
+-- the slot that holds a producer's result for index j; a COPY whose source
+-- linked passes on the slot it linked to, until its own writeback reads it
+function link_target(q: cmd_t; j: index_t; b: port_t; sl: slot_t): boolean;
+begin
+  if slots[b][sl].state = SlotFree then
+    return false;
+  elsif cmds[q].op = Copy & cmds[q].src_a[j] = SrcLinked then
+    return holds(cmds[q].a_ref[j], b, sl);
+  else
+    return slots[b][sl].owner = q & slots[b][sl].operand = result_operand(q, j)
+           & slots[b][sl].index = j;
+  endif;
+end;
+
+function target_bank(q: cmd_t; j: index_t): port_t;
+begin
+  if cmds[q].op = Copy & cmds[q].src_a[j] = SrcLinked & !isundefined(cmds[q].a_ref[j].bank) then
+    return cmds[q].a_ref[j].bank;
+  else
+    return result_bank(q, j);
   endif;
 end;
 
@@ -392,6 +455,11 @@ end;
 function frontier(): ptr_t;
 begin
   for c: cmd_t do
+    if c >= head & c <= count & stopped(c) then
+      return c;
+    endif;
+  endfor;
+  for c: cmd_t do
     if c >= head & c <= count then
       for i: index_t do
         if i < cmds[c].len then
@@ -468,6 +536,7 @@ begin
     memory[s] := 0;
     golden[s] := 0;
   endfor;
+  halt := 0;
   for c: cmd_t do
     undefine cmds[c];
   endfor;
@@ -496,6 +565,16 @@ end;
 -- stay held.
 -- Script 4: a lane operation links A to the in-place result of the lane
 -- operation ahead of it, while that result is still in the lanes.
+-- Script 5: script 2 with the producer's slot in bank 1, so the lane B link
+-- and the COPY link are taken by the walker of port 0 in another bank.
+-- Script 6: two producers hold both slots of bank 0, a COPY of a port-0
+-- sector waits for one of them as the oldest command still allocating, and
+-- two COPYs on port 1 read the producers' destinations, which their walker
+-- could link into bank 0.
+-- Script 7: a lane operation links A and B to the two results of the first
+-- COPY, in banks 0 and 1, behind a COPY whose read gets an error, so the
+-- lane operation is flushed with its links held or after the lanes have
+-- given them back.
 function scripted(n: cmd_t; op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t): boolean;
 begin
   if op = Copy & b != 0 then
@@ -530,11 +609,31 @@ begin
     case 2: return op = Copy & a = 0 & d = 0 & len = 1;
     else return op = Lane & a = 2 & b = 0 & d = 1 & len = 1;
     endswitch;
-  else
+  elsif Script = 4 then
     switch n
     case 1: return op = Lane & a = 0 & b = 1 & d = 2 & len = 1;
     case 2: return op = Lane & a = 2 & b = 3 & d = 1 & len = 1;
     else return op = Copy & a = 1 & d = 0 & len = 1;
+    endswitch;
+  elsif Script = 5 then
+    switch n
+    case 1: return op = Copy & a = 1 & d = 2 & len = 1;
+    case 2: return op = Lane & a = 3 & b = 2 & d = 0 & len = 1;
+    else return op = Copy & a = 2 & d = 1 & len = 1;
+    endswitch;
+  elsif Script = 7 then
+    switch n
+    case 1: return op = Copy & a = 0 & d = 2 & len = 2;
+    case 2: return op = Copy & a = 1 & d = 0 & len = 1;
+    else return op = Lane & a = 2 & b = 3 & d = 1 & len = 1;
+    endswitch;
+  else
+    switch n
+    case 1: return op = Copy & a = 0 & d = 3 & len = 1;
+    case 2: return op = Copy & a = 2 & d = 1 & len = 1;
+    case 3: return op = Copy & a = 0 & d = 2 & len = 1;
+    case 4: return op = Copy & a = 3 & d = 0 & len = 1;
+    else return op = Copy & a = 1 & d = 3 & len = 1;
     endswitch;
   endif;
 end;
@@ -585,6 +684,14 @@ ruleset op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t do
     cmds[c].d := d;
     cmds[c].len := len;
     cmds[c].seen_complete := false;
+    cmds[c].flushed := false;
+    for x: sector_t do
+      if Script = 7 then
+        cmds[c].before[x] := golden[x];
+      else
+        undefine cmds[c].before[x];
+      endif;
+    endfor;
     meet(c, a, len, live_a, producer);
     cmds[c].producer_a := producer;
     if op = Lane then
@@ -626,7 +733,7 @@ ruleset op: op_t; a: sector_t; b: sector_t; d: sector_t; len: len_t do
       undefine cmds[c].result_ref[i];
     endfor;
     for i: index_t do
-      if i < len then
+      if i < len & halt = 0 then
         if op = Copy then
           golden[sector_of(d, i)] := cmds[c].expect_a[i];
         else
@@ -659,6 +766,13 @@ ruleset p: port_t; t: tag_t do
       cmds[c].src_a[i] := SrcInSlot;
     endif;
     assert slots[r.bank][r.slot].state = SlotFilling "fill of a slot that is not filling";
+    if c = ErrorCmd & halt = 0 then
+      -- a fault: this command and every later one are stopped and write nothing
+      halt := c;
+      for x: sector_t do
+        golden[x] := cmds[c].before[x];
+      endfor;
+    endif;
     if cmds[c].op = Copy then
       slots[r.bank][r.slot].state := SlotResultReady;
     else
@@ -709,11 +823,12 @@ var
   s: slot_t;
   t: tag_t;
   fb: port_t;
+  hb: port_t;
+  cb: port_t;
   x: sector_t;
   r: ref_rec;
   ra: ref_rec;
   rb: ref_rec;
-  key: operand_t;
   read_cmd: count_t;
   read_index: index_t;
   a_ready: boolean;
@@ -724,6 +839,7 @@ var
   released_ref: array [release_t] of ref_rec;
   added: array [port_t] of array [slot_t] of uses_t;
   touched: array [port_t] of array [slot_t] of boolean;
+  flushed: array [port_t] of array [slot_t] of uses_t;
 begin
   progress := false;
   for k: release_t do
@@ -734,10 +850,11 @@ begin
     for sl: slot_t do
       added[b][sl] := 0;
       touched[b][sl] := false;
+      flushed[b][sl] := 0;
     endfor;
   endfor;
 
-  -- walkers pass commands without work at once
+  -- walkers pass commands without work, and stopped ones, at once
   for p: port_t do
     if fetch_ptr[p] < head then
       fetch_ptr[p] := head;
@@ -750,9 +867,10 @@ begin
     endif;
     for cc: cmd_t do
       if fetch_ptr[p] = cc & cc <= count then
-        if next_visit(cc, fetch_visit[p], p) = 3 * MaxLen then
+        if next_visit(cc, fetch_visit[p], p) = 3 * MaxLen | stopped(cc) then
           fetch_ptr[p] := cc + 1;
           fetch_visit[p] := 0;
+          fetch_refused[p] := false;
           progress := true;
         endif;
       endif;
@@ -771,7 +889,7 @@ begin
   endif;
   for cc: cmd_t do
     if lane_ptr = cc & cc <= count then
-      if cmds[cc].op = Copy then
+      if cmds[cc].op = Copy | stopped(cc) then
         lane_ptr := cc + 1;
         progress := true;
       endif;
@@ -780,6 +898,43 @@ begin
 
   oldest := oldest_allocating();
   release_at := frontier();
+
+  -- a stopped command whose reads are back and that the lanes have passed
+  -- gives back every use that it still records, each under its own identity
+  for cc: cmd_t do
+    if cc >= head & cc <= count then
+      if stopped(cc) & !cmds[cc].flushed & lane_ptr > cc & flight_cmd != cc
+         & forall pp: port_t do forall tg: tag_t do !(tags[pp][tg].busy & tags[pp][tg].cmd = cc) end end then
+        for ii: index_t do
+          if ii < cmds[cc].len then
+            if !isundefined(cmds[cc].a_ref[ii].slot) then
+              r := cmds[cc].a_ref[ii];
+              if FlushRule = 1 | cmds[cc].src_a[ii] != SrcLinked then
+                flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+              endif;
+              undefine cmds[cc].a_ref[ii];
+            endif;
+            if cmds[cc].op = Lane then
+              if !isundefined(cmds[cc].b_ref[ii].slot) then
+                r := cmds[cc].b_ref[ii];
+                if FlushRule = 1 | cmds[cc].src_b[ii] != SrcLinked then
+                  flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+                endif;
+                undefine cmds[cc].b_ref[ii];
+              endif;
+              if !isundefined(cmds[cc].result_ref[ii].slot) then
+                r := cmds[cc].result_ref[ii];
+                flushed[r.bank][r.slot] := flushed[r.bank][r.slot] + 1;
+                undefine cmds[cc].result_ref[ii];
+              endif;
+            endif;
+          endif;
+        endfor;
+        cmds[cc].flushed := true;
+        progress := true;
+      endif;
+    endif;
+  endfor;
 
   -- writeback walkers, in command order behind the frontier; uses end at
   -- the end of the cycle, so a link checked in this cycle sees the release
@@ -862,7 +1017,9 @@ begin
       endif;
       released[NumPorts + 1] := true;
       released_ref[NumPorts + 1] := rb;
-      undefine cmds[c].b_ref[i];
+      if UseRule = 1 | cmds[c].src_b[i] != SrcLinked then
+        undefine cmds[c].b_ref[i];
+      endif;
       read_cmd := c;
       read_index := i;
       if lane_index + 1 < cmds[c].len then
@@ -913,30 +1070,43 @@ begin
           if !seen_complete(q) & covers(q, x) then
             -- held by the producer: link, or wait until it is data-complete
             found := true;
-            if (cmds[c].op = Copy | LaneLinks = 1) & home(q) & !fetch_refused[p] then
-              j := cover_index(q, x);
-              key := result_operand(q, j);
+            j := cover_index(q, x);
+            hb := target_bank(q, j);
+            if (cmds[c].op = Copy | LaneLinks = 1) & (LinkBank = 1 | hb = p) & !fetch_refused[p] then
               fetch_refused[p] := true;
               for sl: slot_t do
-                if slots[p][sl].state != SlotFree & slots[p][sl].owner = q
-                   & slots[p][sl].operand = key & slots[p][sl].index = j then
-                  busy := exists k: release_t do released[k] & released_ref[k].bank = p
-                                                 & released_ref[k].slot = sl
-                                                 & (RefuseRule = 1 | k < NumPorts) end;
+                if link_target(q, j, hb, sl) then
+                  -- the check and the use are taken in the bank that holds the slot
+                  if RefuseBank = 1 then
+                    cb := hb;
+                  else
+                    cb := p;
+                  endif;
+                  busy := flushed[cb][sl] > 0
+                          | exists k: release_t do released[k] & released_ref[k].bank = cb
+                                                   & released_ref[k].slot = sl
+                                                   & (RefuseRule = 1 | k < NumPorts) end;
                   cover "link refused, slot released in the same cycle" busy;
-                  if !busy & cap_ok(p, sl, c, oldest) then
-                    slots[p][sl].uses := slots[p][sl].uses + 1;
-                    slots[p][sl].linked := true;
-                    added[p][sl] := added[p][sl] + 1;
+                  if CapBank = 0 then
+                    cb := p;
+                  else
+                    cb := hb;
+                  endif;
+                  if !busy & cap_ok(cb, sl, c, oldest) then
+                    cover "link to a slot in another bank" hb != p;
+                    cover "link to a slot that a linked COPY passes on" slots[hb][sl].owner != q;
+                    slots[hb][sl].uses := slots[hb][sl].uses + 1;
+                    slots[hb][sl].linked := true;
+                    added[hb][sl] := added[hb][sl] + 1;
                     if CapRule = 2 then
-                      slots[p][sl].reader := c;
+                      slots[hb][sl].reader := c;
                     endif;
                     if visit_kind(v) = 0 then
-                      cmds[c].a_ref[i].bank := p;
+                      cmds[c].a_ref[i].bank := hb;
                       cmds[c].a_ref[i].slot := sl;
                       cmds[c].src_a[i] := SrcLinked;
                     else
-                      cmds[c].b_ref[i].bank := p;
+                      cmds[c].b_ref[i].bank := hb;
                       cmds[c].b_ref[i].slot := sl;
                       cmds[c].src_b[i] := SrcLinked;
                     endif;
@@ -1021,6 +1191,16 @@ begin
   endfor;
   for b: port_t do
     for sl: slot_t do
+      if flushed[b][sl] > 0 then
+        assert slots[b][sl].state != SlotFree "flush of a free slot";
+        assert slots[b][sl].uses >= flushed[b][sl] "use count underflow";
+        slots[b][sl].uses := slots[b][sl].uses - flushed[b][sl];
+        touched[b][sl] := true;
+      endif;
+    endfor;
+  endfor;
+  for b: port_t do
+    for sl: slot_t do
       if touched[b][sl] & slots[b][sl].uses = added[b][sl] then
         free_slot(b, sl);
       endif;
@@ -1096,13 +1276,13 @@ begin
     for sc: sector_t do
       assert memory[sc] = golden[sc] "final image differs from arrival order";
     endfor;
+    for b: port_t do
+      for sl: slot_t do
+        assert slots[b][sl].state = SlotFree "slot held after the run";
+      endfor;
+    endfor;
     clear_all();
   endif;
-end;
-
-function holds(r: ref_rec; b: port_t; sl: slot_t): boolean;
-begin
-  return !isundefined(r.slot) & r.bank = b & r.slot = sl;
 end;
 
 -- every use of a slot is its owner's or a link reader's, until the read
