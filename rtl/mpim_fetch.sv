@@ -133,9 +133,7 @@ module mpim_fetch
   logic [NumPorts-1:0][QueueDepth-1:0] entry_work;
   logic [NumPorts-1:0][QueueDepth-1:0] entry_work_q;
   src_producer_t [QueueDepth-1:0] entry_a_producer;
-  logic [QueueDepth-1:0] entry_b_live;
-  logic [QueueDepth-1:0][SectorIdxW+1:0] entry_b_offset;
-  logic [QueueDepth-1:0][SectorCntW-1:0] entry_b_sectors;
+  src_producer_t [QueueDepth-1:0] entry_b_producer;
 
   function automatic logic [NumPorts-1:0] rotate_ports(logic [NumPorts-1:0] ports, port_sel_t first);
     /* verilator lint_off UNUSEDSIGNAL */  // the low half is the rotated-out copy
@@ -175,9 +173,7 @@ module mpim_fetch
 
     assign entry_a_producer[entry] = seq_src_producer_i[entry][0];
 
-    assign entry_b_live[entry] = seq_src_producer_i[entry][1].valid;
-    assign entry_b_offset[entry] = seq_src_producer_i[entry][1].offset;
-    assign entry_b_sectors[entry] = seq_src_producer_i[entry][1].sectors;
+    assign entry_b_producer[entry] = seq_src_producer_i[entry][1];
 
     // ports with a sector of the operand, the span rotated to its first port
     for (genvar port = 0; port < NumPorts; port++) begin : g_span
@@ -246,9 +242,7 @@ module mpim_fetch
       .fetch_entry_scalar_i       (entry_scalar),
       .seq_src_wait_i             (seq_src_wait_i),
       .fetch_entry_a_producer_i   (entry_a_producer),
-      .fetch_entry_b_live_i       (entry_b_live),
-      .fetch_entry_b_offset_i     (entry_b_offset),
-      .fetch_entry_b_sectors_i    (entry_b_sectors),
+      .fetch_entry_b_producer_i   (entry_b_producer),
       .fetch_tag_limit_i          (tag_limit_q),
       .walker_key_o               (walker_key[port]),
       .fetch_oldest_valid_i       (oldest_valid),

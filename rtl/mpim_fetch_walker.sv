@@ -28,9 +28,7 @@ module mpim_fetch_walker
   input logic         [QueueDepth-1:0][          63:0] fetch_entry_scalar_i,
   input logic         [QueueDepth-1:0]                 seq_src_wait_i,
   input src_producer_t [QueueDepth-1:0]                fetch_entry_a_producer_i,
-  input logic         [QueueDepth-1:0]                 fetch_entry_b_live_i,
-  input logic         [QueueDepth-1:0][SectorIdxW+1:0] fetch_entry_b_offset_i,
-  input logic         [QueueDepth-1:0][SectorCntW-1:0] fetch_entry_b_sectors_i,
+  input src_producer_t [QueueDepth-1:0]                fetch_entry_b_producer_i,
   input logic         [ TagCountW-1:0]                 fetch_tag_limit_i,
 
   // oldest command still allocating over all walkers
@@ -96,8 +94,7 @@ module mpim_fetch_walker
     logic [SectorCntW-1:0] sectors;
   } walk_hold_t;
 
-  // only source a can be linked, so source b keeps its hold range alone. A lane operation's
-  // linked source a takes a result slot in the same bank with its link.
+  // a lane operation's linked source a takes a result slot in the same bank with its link
   typedef struct packed {
     cmd_idx_t entry;
     walk_hold_t hold;
@@ -120,7 +117,7 @@ module mpim_fetch_walker
     walk_operand_t a;
     walk_operand_t b;
     walk_producer_t a_producer;
-    walk_hold_t b_hold;
+    walk_producer_t b_producer;
     visit_t last;
   } walk_cmd_t;
 
@@ -224,23 +221,23 @@ module mpim_fetch_walker
   assign pick_sectors = fetch_entry_sectors_i[pick_entry_q];
 
   // the producer valid bits are read live at each visit
-  walk_producer_t pick_a_producer;
-  walk_hold_t pick_b_hold;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic walk_producer_t walk_producer(src_producer_t producer);
+    return '{
+        entry: producer.entry,
+        hold: '{offset: producer.offset, sectors: producer.sectors},
+        whole: producer.whole,
+        home: producer.home,
+        fill: producer.fill
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pick_a_producer = '{
-          entry: fetch_entry_a_producer_i[pick_entry_q].entry,
-          hold: '{
-              offset: fetch_entry_a_producer_i[pick_entry_q].offset,
-              sectors: fetch_entry_a_producer_i[pick_entry_q].sectors
-          },
-          whole: fetch_entry_a_producer_i[pick_entry_q].whole,
-          home: fetch_entry_a_producer_i[pick_entry_q].home,
-          fill: fetch_entry_a_producer_i[pick_entry_q].fill
-      };
-  assign pick_b_hold = '{
-          offset: fetch_entry_b_offset_i[pick_entry_q],
-          sectors: fetch_entry_b_sectors_i[pick_entry_q]
-      };
+  walk_producer_t pick_a_producer;
+  walk_producer_t pick_b_producer;
+
+  assign pick_a_producer = walk_producer(fetch_entry_a_producer_i[pick_entry_q]);
+  assign pick_b_producer = walk_producer(fetch_entry_b_producer_i[pick_entry_q]);
 
   assign pick_a = place_operand(fetch_entry_first_base_i[pick_entry_q]);
   assign pick_b = place_operand(fetch_entry_second_base_i[pick_entry_q]);
@@ -258,7 +255,7 @@ module mpim_fetch_walker
           a: pick_a,
           b: pick_b,
           a_producer: pick_a_producer,
-          b_hold: pick_b_hold,
+          b_producer: pick_b_producer,
           last: visit_t'(pick_a_sectors) + visit_t'(pick_b_sectors) - 1'b1
       };
 
@@ -311,6 +308,7 @@ module mpim_fetch_walker
   // A sector that a live producer writes is linked to its result or waits for it to be
   // data-complete. The producer index of the sector is the reader index plus the offset.
   logic visit_source_live;
+  walk_producer_t visit_producer;
   walk_hold_t visit_hold;
   producer_offset_t visit_producer_sector;
   logic visit_held;
@@ -322,14 +320,15 @@ module mpim_fetch_walker
   logic link_answer;
   logic link_load;
 
-  assign visit_source_live = visit_b ? fetch_entry_b_live_i[cur_q.entry]
+  assign visit_source_live = visit_b ? fetch_entry_b_producer_i[cur_q.entry].valid
                                      : fetch_entry_a_producer_i[cur_q.entry].valid;
-  assign visit_hold = visit_b ? cur_q.b_hold : cur_q.a_producer.hold;
+  assign visit_producer = visit_b ? cur_q.b_producer : cur_q.a_producer;
+  assign visit_hold = visit_producer.hold;
   assign visit_producer_sector = producer_offset_t'(visit_sector) + visit_hold.offset;
   assign visit_held = visit_source_live && !cur_q.fill && !visit_producer_sector[SectorIdxW+1]
                    && (visit_producer_sector[SectorIdxW:0] < visit_hold.sectors);
-  assign visit_link = visit_held && !visit_b && cur_q.a_producer.home && !link_refused_q
-                   && (visit_producer_sector[SectorIdxW:0] < cur_q.a_producer.whole);
+  assign visit_link = visit_held && visit_producer.home && !link_refused_q
+                   && (visit_producer_sector[SectorIdxW:0] < visit_producer.whole);
 
   assign link_answer = link_valid_q && opbuf_fetch_link_done_i;
   assign link_step = link_answer && opbuf_fetch_link_ok_i && link_current_q && !cur_drop;
@@ -369,10 +368,10 @@ module mpim_fetch_walker
           cmd: cmd_idx_t'(cur_q.entry),
           operand: visit_source,
           round: round_t'(visit_round),
-          producer: cur_q.a_producer.entry,
-          producer_operand: cur_q.a_producer.fill ? OperandD : OperandA,
+          producer: visit_producer.entry,
+          producer_operand: visit_producer.fill ? OperandD : OperandA,
           producer_round: round_t'(visit_producer_sector[SectorIdxW-1:PortSelW]),
-          result: !cur_q.ready_on_fill
+          result: !cur_q.ready_on_fill && !visit_b
       };
     end
   end

@@ -23,6 +23,7 @@ module mpim_lanes
   // reads and writes are placed without clashes and never refused
   output logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_o,
   output buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_o,
+  output lane_read_key_t [2*NumLaneSlices-1:0] lanes_opbuf_rd_key_o,
   input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_i,
   input  beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_i,
 
@@ -55,6 +56,7 @@ module mpim_lanes
   localparam int unsigned CompleteDepth = 32;
 
   localparam int unsigned PtrW = $clog2(QueueDepth) + 1;
+  localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned DoneDelay = LookupLatency;
 
   typedef logic [PtrW-1:0] ptr_t;
@@ -71,7 +73,8 @@ module mpim_lanes
   logic dispatch_lookup_flush;
   cmd_ptr_t dispatch_lookup_flush_ptr;
   logic [1:0] lookup_dispatch_valid;
-  // walk positions of the lookup results are compared by the checker only
+  // walk positions of the lookup results are compared by the checker, and the sector of a gives
+  // the round of the map key that a release names
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_ptr_t [1:0] lookup_dispatch_ptr;
   sector_idx_t [1:0] lookup_dispatch_sector;
@@ -118,6 +121,8 @@ module mpim_lanes
   cond_e dispatch_cond;
   logic dispatch_b_vector;
   logic dispatch_shared;
+  logic dispatch_ghost;
+  logic dispatch_b_late;
   logic [63:0] dispatch_scalar;
   slot_ref_t dispatch_a_ref;
   slot_ref_t dispatch_b_ref;
@@ -151,6 +156,8 @@ module mpim_lanes
     .dispatch_slice_cond_o(dispatch_cond),
     .dispatch_slice_b_vector_o(dispatch_b_vector),
     .dispatch_slice_shared_o(dispatch_shared),
+    .dispatch_slice_ghost_o(dispatch_ghost),
+    .dispatch_slice_b_late_o(dispatch_b_late),
     .dispatch_slice_scalar_o(dispatch_scalar),
     .dispatch_slice_a_ref_o(dispatch_a_ref),
     .dispatch_slice_b_ref_o(dispatch_b_ref),
@@ -171,9 +178,20 @@ module mpim_lanes
   cond_e [SkewDepth-1:0] skew_cond_q;
   logic [SkewDepth-1:0] skew_b_vector_q;
   logic [SkewDepth-1:0] skew_shared_q;
+  logic [SkewDepth-1:0] skew_ghost_q;
+  logic [SkewDepth-1:0] skew_b_late_q;
   logic [SkewDepth-1:0][63:0] skew_scalar_q;
   slot_ref_t [SkewDepth-1:0] skew_a_ref_q;
   slot_ref_t [SkewDepth-1:0] skew_b_ref_q;
+  cmd_idx_t [NumLaneSlices-1:0] skew_cmd_q;
+  round_t [NumLaneSlices-1:0] skew_round_q;
+  round_t dispatch_round_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dispatch_lookup_pop[0]) begin
+      dispatch_round_q <= round_t'(lookup_dispatch_sector[0] >> PortW);
+    end
+  end
 
   // the scalar enters the chain already repeated to 64 bits, so no type select sits between the
   // chain and the fma operand inputs
@@ -184,9 +202,13 @@ module mpim_lanes
     skew_cond_q[0] = dispatch_cond;
     skew_b_vector_q[0] = dispatch_b_vector;
     skew_shared_q[0] = dispatch_shared;
+    skew_ghost_q[0] = dispatch_ghost;
+    skew_b_late_q[0] = dispatch_b_late;
     skew_scalar_q[0] = type_is_wide(dispatch_etype) ? dispatch_scalar : {2{dispatch_scalar[31:0]}};
     skew_a_ref_q[0] = dispatch_a_ref;
     skew_b_ref_q[0] = dispatch_b_ref;
+    skew_cmd_q[0] = dispatch_cmd;
+    skew_round_q[0] = dispatch_round_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,9 +227,17 @@ module mpim_lanes
         skew_cond_q[stage] <= skew_cond_q[stage-1];
         skew_b_vector_q[stage] <= skew_b_vector_q[stage-1];
         skew_shared_q[stage] <= skew_shared_q[stage-1];
+        skew_ghost_q[stage] <= skew_ghost_q[stage-1];
+        skew_b_late_q[stage] <= skew_b_late_q[stage-1];
         skew_scalar_q[stage] <= skew_scalar_q[stage-1];
         skew_a_ref_q[stage] <= skew_a_ref_q[stage-1];
         skew_b_ref_q[stage] <= skew_b_ref_q[stage-1];
+      end
+    end
+    for (int unsigned stage = 1; stage < NumLaneSlices; stage++) begin
+      if (skew_valid_q[stage-1]) begin
+        skew_cmd_q[stage] <= skew_cmd_q[stage-1];
+        skew_round_q[stage] <= skew_round_q[stage-1];
       end
     end
   end
@@ -251,11 +281,17 @@ module mpim_lanes
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .read_valid_i(skew_valid_q[slice]),
+      .read_ghost_i(skew_ghost_q[slice]),
+      .read_b_late_i(skew_b_late_q[slice]),
       .read_a_ref_i(skew_a_ref_q[slice]),
       .read_b_ref_i(skew_b_ref_q[slice]),
       .read_b_vector_i(skew_b_vector_q[slice]),
       .read_shared_i(skew_shared_q[slice]),
-      .start_valid_i(skew_valid_q[Start]),
+      .read_cmd_i(skew_cmd_q[slice]),
+      .read_round_i(skew_round_q[slice]),
+      .start_valid_i(skew_valid_q[Start] && !skew_ghost_q[Start]),
+      .start_b_capture_i(skew_valid_q[Start] && skew_ghost_q[Start]),
+      .start_b_late_i(skew_b_late_q[Start]),
       .start_opcode_i(skew_opcode_q[Start]),
       .start_etype_i(skew_etype_q[Start]),
       .start_cond_i(skew_cond_q[Start]),
@@ -266,9 +302,11 @@ module mpim_lanes
       .start_bytes_i(skew_bytes_q[Start]),
       .slice_opbuf_a_rd_valid_o(lanes_opbuf_rd_valid_o[slice]),
       .slice_opbuf_a_rd_o(lanes_opbuf_rd_o[slice]),
+      .slice_opbuf_a_rd_key_o(lanes_opbuf_rd_key_o[slice]),
       .opbuf_slice_a_data_i(opbuf_lanes_rd_data_i[slice]),
       .slice_opbuf_b_rd_valid_o(lanes_opbuf_rd_valid_o[NumLaneSlices+slice]),
       .slice_opbuf_b_rd_o(lanes_opbuf_rd_o[NumLaneSlices+slice]),
+      .slice_opbuf_b_rd_key_o(lanes_opbuf_rd_key_o[NumLaneSlices+slice]),
       .opbuf_slice_b_data_i(opbuf_lanes_rd_data_i[NumLaneSlices+slice]),
       .slice_opbuf_wr_valid_o(lanes_opbuf_wr_valid_o[slice]),
       .slice_opbuf_wr_o(lanes_opbuf_wr_o[slice]),
@@ -331,7 +369,7 @@ module mpim_lanes
   ) u_complete (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .push_valid_i(dispatch_valid),
+    .push_valid_i(dispatch_valid && !dispatch_ghost),
     .push_data_i(dispatch_complete),
     .push_ready_o(complete_push_ready),
     .pop_valid_o(complete_valid),
@@ -363,7 +401,8 @@ module mpim_lanes
     end else begin
       result_ready_valid_q <= complete_pop;
       flags_valid_q <= complete_pop && complete_head.last;
-      active_q <= |skew_valid_q[SkewDepth-1:LaneReadLatency];
+      active_q <= |(skew_valid_q[SkewDepth-1:LaneReadLatency]
+                    & ~skew_ghost_q[SkewDepth-1:LaneReadLatency]);
     end
   end
 

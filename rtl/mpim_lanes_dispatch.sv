@@ -32,6 +32,8 @@ module mpim_lanes_dispatch
   output cond_e                    dispatch_slice_cond_o,
   output logic                     dispatch_slice_b_vector_o,
   output logic                     dispatch_slice_shared_o,
+  output logic                     dispatch_slice_ghost_o,
+  output logic                     dispatch_slice_b_late_o,
   output logic      [        63:0] dispatch_slice_scalar_o,
   output slot_ref_t                dispatch_slice_a_ref_o,
   output slot_ref_t                dispatch_slice_b_ref_o,
@@ -84,51 +86,102 @@ module mpim_lanes_dispatch
   port_idx_t b_bank;
   logic shared;
   logic b_read;
+  logic b_crossed;
 
   assign a_bank = lookup_a_dispatch_ref_i.bank;
   assign b_bank = lookup_b_dispatch_ref_i.bank;
   assign shared = b_vector && (a_bank == b_bank)
                && (lookup_a_dispatch_ref_i.read_slot == lookup_b_dispatch_ref_i.read_slot);
   assign b_read = b_vector && !shared;
+  assign b_crossed = !lookup_b_dispatch_ref_i.read_shift;
 
   // Banks of the sectors issued in the last HistoryDepth cycles. Slice k
-  // reads beat k of a sector k cycles after slice 0, a slots keep beat b in
-  // sub-bank b mod 4, b slots in (b + 2) mod 4, and the result overwrites the
-  // a slot WriteDistance cycles after its read. A sector issued j cycles
-  // after another therefore meets it on one sub-bank of a shared bank only
-  // at these distances: a with a (and result with result) at 4, a with b at
-  // 2 and 6, a read with a result write at WriteDistance + {-4, 0, 4}, and a
-  // b read with a result write at WriteDistance + {-6, -2, 2, 6}.
+  // reads beat k of a sector k cycles after slice 0. An a slot keeps beat b
+  // in sub-bank b mod 4 and a b slot in (b + 2) mod 4, and the result
+  // overwrites the a slot WriteDistance cycles after its read. A b read
+  // always leaves through the output register of (b + 2) mod 4, so a linked
+  // source b, which reads an a slot, is crossed: its ram access lies in
+  // b mod 4 and its output in (b + 2) mod 4. Two accesses of one kind
+  // (ram or output) j cycles apart meet on a shared bank when their
+  // sub-bank offsets are equal and j = 4, or differ by two and j = 2 or 6.
+  // A read meets a result write WriteDistance + {-4, 0, 4} cycles after it
+  // with equal offsets, and WriteDistance + {-6, -2, 2, 6} with offsets two
+  // apart.
   typedef struct packed {
     logic a;
     port_idx_t a_bank;
     logic b;
+    logic b_crossed;
     port_idx_t b_bank;
   } history_t;
 
   history_t [HistoryDepth:1] history_q;
+  logic clash_a_now;
+  logic clash_a_next;
+  logic clash_b;
   logic clash;
 
-  function automatic logic meets(logic valid, port_idx_t bank, port_idx_t other);
-    return valid && (bank == other);
+  // offset is the sub-bank offset, 0 or 2, as one bit
+  function automatic logic meets(logic valid, port_idx_t bank, logic offset, port_idx_t other,
+                                 logic other_offset, logic apart);
+    return valid && (bank == other) && ((offset ^ other_offset) == apart);
+  endfunction
+
+  // A reads and result writes of the next sector, issued now or one cycle later
+  function automatic logic a_meets(history_t [HistoryDepth:1] history, int unsigned shift,
+                                   port_idx_t bank);
+    logic found;
+    found = 1'b0;
+    for (int unsigned distance = 2; distance <= 6; distance += 2) begin
+      history_t earlier;
+      logic apart;
+      earlier = history[distance-shift];
+      apart = (distance != 4);
+      found |= meets(earlier.a, earlier.a_bank, 1'b0, bank, 1'b0, apart)
+            || meets(earlier.b, earlier.b_bank, !earlier.b_crossed, bank, 1'b0, apart)
+            || meets(earlier.b, earlier.b_bank, 1'b1, bank, 1'b0, apart);
+    end
+    for (int unsigned distance = WriteDistance - 6; distance <= WriteDistance + 6;
+         distance += 2) begin
+      found |= meets(history[distance-shift].a, history[distance-shift].a_bank, 1'b0, bank, 1'b0,
+                     ((distance - WriteDistance) % 4) != 0);
+    end
+    return found;
   endfunction
 
   always_comb begin
-    clash = meets(history_q[4].a, history_q[4].a_bank, a_bank)
-         || meets(history_q[4].b && b_read, history_q[4].b_bank, b_bank);
-    for (int unsigned distance = 2; distance <= 6; distance += 4) begin
-      clash |= meets(history_q[distance].b, history_q[distance].b_bank, a_bank)
-            || meets(history_q[distance].a && b_read, history_q[distance].a_bank, b_bank);
-    end
-    for (int unsigned distance = WriteDistance - 4; distance <= WriteDistance + 4;
-         distance += 4) begin
-      clash |= meets(history_q[distance].a, history_q[distance].a_bank, a_bank);
+    clash_a_now = a_meets(history_q, 0, a_bank);
+    clash_a_next = a_meets(history_q, 1, a_bank);
+    clash_b = 1'b0;
+    for (int unsigned distance = 2; distance <= 6; distance += 2) begin
+      history_t earlier;
+      logic apart;
+      earlier = history_q[distance];
+      apart = (distance != 4);
+
+      // ram access, then output register
+      clash_b |= meets(earlier.a, earlier.a_bank, 1'b0, b_bank, !b_crossed, apart)
+              || meets(earlier.b, earlier.b_bank, !earlier.b_crossed, b_bank, !b_crossed, apart)
+              || meets(earlier.a, earlier.a_bank, 1'b0, b_bank, 1'b1, apart)
+              || meets(earlier.b, earlier.b_bank, 1'b1, b_bank, 1'b1, apart);
     end
     for (int unsigned distance = WriteDistance - 6; distance <= WriteDistance + 6;
-         distance += 4) begin
-      clash |= meets(history_q[distance].a && b_read, history_q[distance].a_bank, b_bank);
+         distance += 2) begin
+      clash_b |= meets(history_q[distance].a, history_q[distance].a_bank, 1'b0, b_bank,
+                       !b_crossed, ((distance - WriteDistance) % 4) != 0);
     end
   end
+
+  // A crossed b read in the bank of the a read would meet it on one sub-bank. Such a sector is
+  // split: a first entry makes only the b reads, and the second, one cycle later, makes the a
+  // reads and takes b from a one-cycle delay in the slices. One cycle apart, the two entries
+  // never meet on a sub-bank or an output register.
+  logic split;
+  logic late_q;
+  slot_ref_t a_ref_q;
+
+  assign split = b_read && b_crossed && (a_bank == b_bank);
+  assign clash = (b_read && clash_b) || (split ? clash_a_next : clash_a_now);
 
   // dispatch decision
   logic operands_ready;
@@ -137,7 +190,7 @@ module mpim_lanes_dispatch
   logic cancelled;
 
   assign operands_ready = lookup_a_dispatch_valid_i && (!b_vector || lookup_b_dispatch_valid_i);
-  assign dispatch = visible && lane_op && cmd_run && operands_ready && !clash;
+  assign dispatch = visible && lane_op && cmd_run && operands_ready && !clash && !late_q;
   assign skip = visible && !(lane_op && cmd_run);
 
   // a cancelled command may have left lookups of its own behind, so both walks restart
@@ -147,9 +200,10 @@ module mpim_lanes_dispatch
     if (!rst_ni) begin
       history_q <= '0;
     end else begin
-      history_q[1].a <= dispatch;
-      history_q[1].a_bank <= a_bank;
+      history_q[1].a <= (dispatch && !split) || late_q;
+      history_q[1].a_bank <= late_q ? a_ref_q.bank : a_bank;
       history_q[1].b <= dispatch && b_read;
+      history_q[1].b_crossed <= b_crossed;
       history_q[1].b_bank <= b_bank;
       for (int unsigned distance = 2; distance <= HistoryDepth; distance++) begin
         history_q[distance] <= history_q[distance-1];
@@ -176,13 +230,14 @@ module mpim_lanes_dispatch
 
   // sector register, the input of slice 0
   logic valid_q;
+  logic ghost_q;
+  logic b_late_q;
   opcode_e opcode_q;
   etype_e etype_q;
   cond_e cond_q;
   logic b_vector_q;
   logic shared_q;
   logic [63:0] scalar_q;
-  slot_ref_t a_ref_q;
   slot_ref_t b_ref_q;
   cmd_idx_t cmd_idx_q;
   cmd_ptr_t cmd_ptr_sent_q;
@@ -193,9 +248,15 @@ module mpim_lanes_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
+      ghost_q <= 1'b0;
+      b_late_q <= 1'b0;
+      late_q <= 1'b0;
       operand_wait_q <= 1'b0;
     end else begin
-      valid_q <= dispatch;
+      valid_q <= dispatch || late_q;
+      ghost_q <= dispatch && split;
+      b_late_q <= late_q;
+      late_q <= dispatch && split;
       operand_wait_q <= visible && lane_op && cmd_run && !operands_ready;
     end
   end
@@ -223,6 +284,8 @@ module mpim_lanes_dispatch
   assign dispatch_slice_cond_o = cond_q;
   assign dispatch_slice_b_vector_o = b_vector_q;
   assign dispatch_slice_shared_o = shared_q;
+  assign dispatch_slice_ghost_o = ghost_q;
+  assign dispatch_slice_b_late_o = b_late_q;
   assign dispatch_slice_scalar_o = scalar_q;
   assign dispatch_slice_a_ref_o = a_ref_q;
   assign dispatch_slice_b_ref_o = b_ref_q;

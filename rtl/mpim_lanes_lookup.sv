@@ -126,6 +126,7 @@ module mpim_lanes_lookup
   lookup_tag_t [FoundDepth-1:0] found_tag_q;
   slot_idx_t [FoundDepth-1:0] found_slot_q;
   slot_idx_t [FoundDepth-1:0] found_read_slot_q;
+  logic [FoundDepth-1:0] found_read_shift_q;
   logic [FoundPtrW-1:0] found_write_ptr_q;
   logic [FoundPtrW-1:0] found_read_ptr_q;
   logic [FoundCntW-1:0] found_count_q;
@@ -256,6 +257,7 @@ module mpim_lanes_lookup
       found_tag_q[found_write_ptr_q]  <= pending_tag_q[LastPending];
       found_slot_q[found_write_ptr_q] <= opbuf_lookup_rsp_i.slot;
       found_read_slot_q[found_write_ptr_q] <= opbuf_lookup_rsp_i.read_slot;
+      found_read_shift_q[found_write_ptr_q] <= opbuf_lookup_rsp_i.read_shift;
     end
   end
 
@@ -270,5 +272,6 @@ module mpim_lanes_lookup
   assign lookup_dispatch_ref_o.bank = found_tag_q[found_read_ptr_q].bank;
   assign lookup_dispatch_ref_o.slot = found_slot_q[found_read_ptr_q];
   assign lookup_dispatch_ref_o.read_slot = found_read_slot_q[found_read_ptr_q];
+  assign lookup_dispatch_ref_o.read_shift = found_read_shift_q[found_read_ptr_q];
 
 endmodule

@@ -10,13 +10,19 @@ module mpim_lanes_slice
 
   // sector at the read stage
   input logic      read_valid_i,
+  input logic      read_ghost_i,
+  input logic      read_b_late_i,
   input slot_ref_t read_a_ref_i,
   input slot_ref_t read_b_ref_i,
   input logic      read_b_vector_i,
   input logic      read_shared_i,
+  input cmd_idx_t  read_cmd_i,
+  input round_t    read_round_i,
 
   // the same sector LaneReadLatency cycles later, with its operand beats
   input logic                     start_valid_i,
+  input logic                     start_b_capture_i,
+  input logic                     start_b_late_i,
   input opcode_e                  start_opcode_i,
   input etype_e                   start_etype_i,
   input cond_e                    start_cond_i,
@@ -29,9 +35,11 @@ module mpim_lanes_slice
   // operand reads
   output logic       slice_opbuf_a_rd_valid_o,
   output buf_rreq_t  slice_opbuf_a_rd_o,
+  output lane_read_key_t slice_opbuf_a_rd_key_o,
   input  beat_data_t opbuf_slice_a_data_i,
   output logic       slice_opbuf_b_rd_valid_o,
   output buf_rreq_t  slice_opbuf_b_rd_o,
+  output lane_read_key_t slice_opbuf_b_rd_key_o,
   input  beat_data_t opbuf_slice_b_data_i,
 
   // result writes
@@ -48,25 +56,33 @@ module mpim_lanes_slice
   localparam int unsigned NumPairs = VaultDataW / 64;
   localparam int unsigned NumElements = VaultDataW / 32;
 
-  // operand reads, the b read of the last beat ends the lanes' use of the b slot
-  assign slice_opbuf_a_rd_valid_o = read_valid_i;
+  // Operand reads, the b read of the last beat ends the lanes' use of the b slot and names the
+  // map entry that held it. The first entry of a split sector makes only the b reads, the
+  // second only the a reads.
+  assign slice_opbuf_a_rd_valid_o = read_valid_i && !read_ghost_i;
   assign slice_opbuf_a_rd_o.bank = read_a_ref_i.bank;
   assign slice_opbuf_a_rd_o.slot = read_a_ref_i.read_slot;
   assign slice_opbuf_a_rd_o.beat = beat_idx_t'(Slice);
   assign slice_opbuf_a_rd_o.release_use = IsReleaseSlice && read_b_vector_i && read_shared_i;
+  assign slice_opbuf_a_rd_key_o = '{shift: 1'b0, cmd: read_cmd_i, round: read_round_i};
 
-  assign slice_opbuf_b_rd_valid_o = read_valid_i && read_b_vector_i && !read_shared_i;
+  assign slice_opbuf_b_rd_valid_o = read_valid_i && read_b_vector_i && !read_shared_i
+                                 && !read_b_late_i;
   assign slice_opbuf_b_rd_o.bank = read_b_ref_i.bank;
   assign slice_opbuf_b_rd_o.slot = read_b_ref_i.read_slot;
   assign slice_opbuf_b_rd_o.beat = beat_idx_t'(Slice);
   assign slice_opbuf_b_rd_o.release_use = IsReleaseSlice;
+  assign slice_opbuf_b_rd_key_o = '{shift: read_b_ref_i.read_shift, cmd: read_cmd_i,
+                                    round: read_round_i};
 
   // the result slot travels with the operation
   /* verilator lint_off UNUSEDSIGNAL */
   slot_idx_t unused_read_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_read_slot = read_a_ref_i.slot ^ read_b_ref_i.slot ^ start_a_ref_i.read_slot;
+  assign unused_read_slot = read_a_ref_i.slot ^ read_b_ref_i.slot ^ start_a_ref_i.read_slot
+                          ^ slot_idx_t'(read_a_ref_i.read_shift)
+                          ^ slot_idx_t'(start_a_ref_i.read_shift);
 
   // stage 1: operands
   logic start;
@@ -87,7 +103,17 @@ module mpim_lanes_slice
 
   // scalar b, replicated at the element width
   assign scalar_operand = beat_data_t'({(VaultDataW / 64) {start_scalar_i}});
-  assign b_data = start_shared_i ? opbuf_slice_a_data_i : opbuf_slice_b_data_i;
+  // b of a split sector arrived one cycle ahead of a
+  beat_data_t b_late_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_b_capture_i) begin
+      b_late_q <= opbuf_slice_b_data_i;
+    end
+  end
+
+  assign b_data = start_shared_i ? opbuf_slice_a_data_i
+                : start_b_late_i ? b_late_q : opbuf_slice_b_data_i;
   assign b_operand = start_b_vector_i ? b_data : scalar_operand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -34,6 +34,7 @@ module mpim_opbuf
   // lane reads and result writes are never refused, read data follows LaneReadLatency later
   input  logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_i,
   input  buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_i,
+  input  lane_read_key_t [2*NumLaneSlices-1:0] lanes_opbuf_rd_key_i,
   output logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_o,
   output beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_o,
 
@@ -72,6 +73,7 @@ module mpim_opbuf
   logic [NumPorts-1:0][NumLaneReads-1:0] lane_rd_hit_q;
   logic [NumLaneReads-1:0] lane_rd_valid_q;
   buf_rreq_t [NumLaneReads-1:0] lane_rd_q;
+  lane_read_key_t [NumLaneReads-1:0] lane_rd_key_q;
   slot_idx_t [NumLaneReads-1:0] lane_rd_slot;
   logic [NumLaneReads-1:0] lane_rd_release;
   logic [NumPorts-1:0][NumLaneSlices-1:0] lane_wr_hit_q;
@@ -103,6 +105,7 @@ module mpim_opbuf
     for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
       if (lanes_opbuf_rd_valid_i[reader]) begin
         lane_rd_q[reader] <= lanes_opbuf_rd_i[reader];
+        lane_rd_key_q[reader] <= lanes_opbuf_rd_key_i[reader];
       end
     end
     for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
@@ -213,6 +216,7 @@ module mpim_opbuf
       .lane_rd_hit_i(lane_rd_hit_q[bank]),
       .lane_rd_slot_i(lane_rd_slot),
       .lane_rd_release_i(lane_rd_release),
+      .lane_rd_key_i(lane_rd_key_q),
       .lane_wr_hit_i(lane_wr_hit_q[bank]),
       .lane_wr_slot_i(lane_wr_slot_q),
       .lane_wr_data_i(writer_data_ram_q),
@@ -345,7 +349,8 @@ module mpim_opbuf
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   always_comb begin
-    unused_fields = (^lanes_opbuf_result_ready_i.slot) ^ (^lanes_opbuf_result_ready_i.read_slot);
+    unused_fields = (^lanes_opbuf_result_ready_i.slot) ^ (^lanes_opbuf_result_ready_i.read_slot)
+                  ^ lanes_opbuf_result_ready_i.read_shift;
     for (int unsigned reader = 0; reader < NumReaders; reader++) begin
       unused_fields ^= ^reader_req[reader];
     end

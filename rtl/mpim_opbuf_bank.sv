@@ -34,6 +34,7 @@ module mpim_opbuf_bank
   input logic      [ NumLaneReads-1:0] lane_rd_hit_i,
   input slot_idx_t [ NumLaneReads-1:0] lane_rd_slot_i,
   input logic      [ NumLaneReads-1:0] lane_rd_release_i,
+  input lane_read_key_t [NumLaneReads-1:0] lane_rd_key_i,
   input logic      [NumLaneSlices-1:0] lane_wr_hit_i,
   input slot_idx_t [NumLaneSlices-1:0] lane_wr_slot_i,
 
@@ -89,9 +90,15 @@ module mpim_opbuf_bank
   // Lane requests are placed by the lanes' issue stage, so at most one of
   // them names a sub-bank in a cycle. Reader k reads beat k, of an a slot
   // or of a b slot, and writer k writes beat k of a result slot.
+  //
+  // A b reader's data leaves through the output register of sub-bank
+  // (k + 2) mod 4 even when it reads a slot without the b mapping (a linked
+  // source b), which then sits in sub-bank k mod 4. Such a read is marked
+  // crossed, and the issue stage keeps both sub-banks clear for it.
   logic [NumSubBanks-1:0] lane_req;
   logic [NumSubBanks-1:0] lane_write;
   logic [NumSubBanks-1:0] lane_read;
+  logic [NumSubBanks-1:0] lane_crossed;
   row_t [NumSubBanks-1:0] lane_row;
   logic [NumSubBanks-1:0] lane_release;
   slot_idx_t [NumSubBanks-1:0] lane_slot;
@@ -100,15 +107,20 @@ module mpim_opbuf_bank
   always_comb begin
     for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
       lane_read[sub] = 1'b0;
+      lane_crossed[sub] = 1'b0;
       lane_write[sub] = 1'b0;
       lane_row[sub] = '0;
       lane_release[sub] = 1'b0;
       lane_slot[sub] = '0;
       lane_writer[sub] = '0;
       for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+        logic b_reader;
+        b_reader = (reader >= NumLaneSlices);
         if (lane_rd_hit_i[reader]
-            && (sub_of(SubBankW'(reader), reader >= NumLaneSlices) == SubBankW'(sub))) begin
+            && (sub_of(SubBankW'(reader), b_reader && lane_rd_key_i[reader].shift)
+                == SubBankW'(sub))) begin
           lane_read[sub] = 1'b1;
+          lane_crossed[sub] |= b_reader && !lane_rd_key_i[reader].shift;
           lane_row[sub] |= row_of(lane_rd_slot_i[reader], beat_idx_t'(reader % NumLaneSlices));
           lane_release[sub] |= lane_rd_release_i[reader];
           lane_slot[sub] |= lane_rd_slot_i[reader];
@@ -123,6 +135,21 @@ module mpim_opbuf_bank
         end
       end
       lane_req[sub] = lane_read[sub] || lane_write[sub];
+    end
+  end
+
+  // at most one lane read a cycle gives a use back, slice 7's
+  logic lane_key_release;
+  lane_read_key_t lane_key;
+
+  always_comb begin
+    lane_key_release = 1'b0;
+    lane_key = '0;
+    for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
+      if (lane_rd_hit_i[reader] && lane_rd_release_i[reader]) begin
+        lane_key_release = 1'b1;
+        lane_key |= lane_rd_key_i[reader];
+      end
     end
   end
 
@@ -275,16 +302,26 @@ module mpim_opbuf_bank
   logic fill_event_q;
   logic [BankSlotW-1:0] fill_slot_q;
   logic fill_last_q;
+  logic key_release_q;
+  lane_read_key_t release_key_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_req_q <= '0;
       access_valid_q <= '0;
       fill_event_q <= 1'b0;
+      key_release_q <= 1'b0;
     end else begin
       ram_req_q <= ram_req_d;
       access_valid_q <= access_valid_d;
       fill_event_q <= fill_ok;
+      key_release_q <= lane_key_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_key_release) begin
+      release_key_q <= lane_key;
     end
   end
 
@@ -338,6 +375,8 @@ module mpim_opbuf_bank
   // read data, lane reads per sub-bank, the writeback's sub-bank selected
   logic [NumSubBanks-1:0] lane_read_s1_q;
   logic [NumSubBanks-1:0] lane_read_s2_q;
+  logic [NumSubBanks-1:0] lane_crossed_s1_q;
+  logic [NumSubBanks-1:0] lane_crossed_s2_q;
   logic wb_valid_s1_q;
   logic wb_valid_s2_q;
   logic [SubBankW-1:0] wb_sub_s1_q;
@@ -349,11 +388,15 @@ module mpim_opbuf_bank
     if (!rst_ni) begin
       lane_read_s1_q <= '0;
       lane_read_s2_q <= '0;
+      lane_crossed_s1_q <= '0;
+      lane_crossed_s2_q <= '0;
       wb_valid_s1_q <= 1'b0;
       wb_valid_s2_q <= 1'b0;
     end else begin
       lane_read_s1_q <= lane_read;
       lane_read_s2_q <= lane_read_s1_q;
+      lane_crossed_s1_q <= lane_crossed;
+      lane_crossed_s2_q <= lane_crossed_s1_q;
       wb_valid_s1_q <= wb_ok;
       wb_valid_s2_q <= wb_valid_s1_q;
     end
@@ -361,8 +404,10 @@ module mpim_opbuf_bank
 
   always_ff @(posedge clk_i) begin
     for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
-      if (lane_read_s2_q[sub]) begin
+      if (lane_read_s2_q[sub] && !lane_crossed_s2_q[sub]) begin
         lane_data_q[sub] <= ram_rdata[sub];
+      end else if (lane_crossed_s2_q[sub^2]) begin
+        lane_data_q[sub] <= ram_rdata[sub^2];
       end
     end
     if (wb_ok) begin
@@ -453,6 +498,9 @@ module mpim_opbuf_bank
     .access_write_i(access_write_q),
     .access_release_i(access_release_q),
     .access_slot_i(access_slot_q),
+    .lane_release_valid_i(key_release_q),
+    .lane_release_cmd_i(release_key_q.cmd),
+    .lane_release_round_i(release_key_q.round),
     .result_ready_valid_i(result_ready_valid_i),
     .result_ready_slot_i(result_ready_slot_i),
     .link_valid_i(link_valid_i),
@@ -475,7 +523,7 @@ module mpim_opbuf_bank
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_fields;
   assign unused_fields = (^wb_sel.bank) ^ (^wb_lookup_q.bank) ^ (^lane_lookup_i[0].bank)
-                       ^ (^lane_lookup_i[1].bank) ^ (^fill_head.data);
+                       ^ (^lane_lookup_i[1].bank) ^ (^fill_head.data) ^ release_key_q.shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -35,10 +35,15 @@ module mpim_opbuf_slot_map
   input logic     [QueueIdxW-1:0]               flush_cmd_i,
   input logic     [QueueDepth-1:0]              data_complete_i,
 
+  // a source b entry whose use the lanes gave back
+  input logic               use_clear_valid_i,
+  input logic [MapIdxW-1:0] use_clear_index_i,
+
   // slot state read by the lookups
   input slot_state_e [SlotsPerBank-1:0]                slot_state_i,
   input logic        [SlotsPerBank-1:0]                slot_sourced_i,
   input logic        [SlotsPerBank-1:0][BankSlotW-1:0] slot_source_i,
+  input logic        [SlotsPerBank-1:0]                slot_shift_i,
 
   // lookups, key one cycle after the grant, answer one cycle later
   input  logic             [NumLookups-1:0] lookup_valid_i,
@@ -86,7 +91,9 @@ module mpim_opbuf_slot_map
         map_link[operand][index] = link_valid_i && (link_operand_i == operand_e'(operand))
                                 && (link_index_i == map_idx_t'(index));
         map_clear[operand][index] |= (flush_valid_i && ((index >> CmdLsb) == 32'(flush_cmd_i)))
-                                  || data_complete_i[index>>CmdLsb];
+                                  || data_complete_i[index>>CmdLsb]
+                                  || (use_clear_valid_i && (operand_e'(operand) == OperandB)
+                                      && (use_clear_index_i == map_idx_t'(index)));
       end
     end
   end
@@ -194,6 +201,7 @@ module mpim_opbuf_slot_map
     assign lookup_rsp_o[port].state = lookup_rsp_o[port].hit ? state : SlotFree;
     assign lookup_rsp_o[port].read_slot = slot_idx_t'(lookup_read_slot_q[port]);
     assign lookup_rsp_o[port].read_ready = lookup_rsp_o[port].hit && read_ready;
+    assign lookup_rsp_o[port].read_shift = slot_shift_i[lookup_read_slot_q[port]];
   end
 
 endmodule

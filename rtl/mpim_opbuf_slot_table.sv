@@ -34,6 +34,11 @@ module mpim_opbuf_slot_table
   input logic [NumSubBanks-1:0]                access_release_i,
   input logic [NumSubBanks-1:0][BankSlotW-1:0] access_slot_i,
 
+  // the source b entry whose use a lane read with release_use gives back
+  input logic     lane_release_valid_i,
+  input cmd_idx_t lane_release_cmd_i,
+  input round_t   lane_release_round_i,
+
   input logic                 result_ready_valid_i,
   input logic [BankSlotW-1:0] result_ready_slot_i,
 
@@ -266,11 +271,17 @@ module mpim_opbuf_slot_table
   logic link_cap_ok;
   logic link_fire;
 
-  assign link_producer_key.operand = link_i.producer_operand;
-  assign link_producer_key.index = {link_i.producer[QueueIdxW-1:0],
-                                    link_i.producer_round[BankRoundW-1:0]};
-  assign link_reader_key.operand = link_i.operand;
-  assign link_reader_key.index = {link_i.cmd[QueueIdxW-1:0], link_i.round[BankRoundW-1:0]};
+  // The request is held until answered, so the check reads the copy registered with the map
+  // read, which keeps the request inputs off the map and state updates.
+  map_key_t request_producer_key;
+  map_key_t link_reader_key_q;
+  logic link_keys_valid_q;
+  logic link_result_q;
+  logic [QueueIdxW-1:0] link_producer_q;
+
+  assign request_producer_key.operand = link_i.producer_operand;
+  assign request_producer_key.index = {link_i.producer[QueueIdxW-1:0],
+                                       link_i.producer_round[BankRoundW-1:0]};
   assign link_keys_valid = key_in_range(link_i.cmd, link_i.operand, link_i.round)
                         && key_in_range(link_i.producer, link_i.producer_operand,
                                         link_i.producer_round)
@@ -280,12 +291,25 @@ module mpim_opbuf_slot_table
     link_map_hit  = 1'b0;
     link_map_slot = '0;
     for (int unsigned operand = 0; operand < NumMapOperands; operand++) begin
-      if (link_producer_key.operand == operand_e'(operand)) begin
-        link_map_hit  = map_valid_q[operand][link_producer_key.index];
-        link_map_slot = map_slot_q[operand][link_producer_key.index];
+      if (request_producer_key.operand == operand_e'(operand)) begin
+        link_map_hit  = map_valid_q[operand][request_producer_key.index];
+        link_map_slot = map_slot_q[operand][request_producer_key.index];
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (link_valid_i && !link_stage_q) begin
+      link_producer_key <= request_producer_key;
+      link_reader_key_q.operand <= link_i.operand;
+      link_reader_key_q.index <= {link_i.cmd[QueueIdxW-1:0], link_i.round[BankRoundW-1:0]};
+      link_keys_valid_q <= link_keys_valid;
+      link_result_q <= link_i.result;
+      link_producer_q <= link_i.producer[QueueIdxW-1:0];
+    end
+  end
+
+  assign link_reader_key = link_reader_key_q;
 
   // The grant sees data-complete one cycle late, which keeps the answer off the sequencer's
   // data-complete path. A link granted in the cycle its owner leaves is safe, because a linked
@@ -322,15 +346,15 @@ module mpim_opbuf_slot_table
   // free list, which the walker leaves alone while it links.
   assign link_cap_ok = free_count_q > FreeCountW'(SlotReserve);
   assign link_done_o = link_valid_i && link_stage_q;
-  assign link_ok_o = link_hit_q && link_keys_valid && link_cap_ok
+  assign link_ok_o = link_hit_q && link_keys_valid_q && link_cap_ok
                   && (state_q[link_slot_q] != SlotFree)
                   && (key_q[link_slot_q] == link_producer_key)
                   && !slot_busy[link_slot_q]
                   && (use_q[link_slot_q] != '1)
-                  && !link_complete_q[link_i.producer[QueueIdxW-1:0]]
-                  && !(link_i.result && alloc_valid_i);
+                  && !link_complete_q[link_producer_q]
+                  && !(link_result_q && alloc_valid_i);
   assign link_fire = link_done_o && link_ok_o;
-  assign result_fire = link_fire && link_i.result;
+  assign result_fire = link_fire && link_result_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -545,7 +569,34 @@ module mpim_opbuf_slot_table
   map_idx_t [NumEvents-1:0] clear_index;
 
   assign map_write_valid = (alloc_fire && alloc_key_valid) || result_fire;
-  assign map_link_valid = link_fire && !link_i.result;
+  assign map_link_valid = link_fire && !link_result_q;
+
+  // The lanes' release names its source b entry, which is cleared with the other map clears, so
+  // a later flush of the reader finds only the links whose uses it still holds. As there, the
+  // clear is dropped when the key is allocated again in the same cycle.
+  logic use_clear_valid_q;
+  map_idx_t use_clear_index_q;
+  map_key_t use_clear_key;
+
+  assign use_clear_key.operand = OperandB;
+  assign use_clear_key.index = {lane_release_cmd_i[QueueIdxW-1:0],
+                                lane_release_round_i[BankRoundW-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_clear_valid_q <= 1'b0;
+    end else begin
+      use_clear_valid_q <= lane_release_valid_i
+                        && key_in_range(lane_release_cmd_i, OperandB, lane_release_round_i)
+                        && !(take_fire && (take_key == use_clear_key));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lane_release_valid_i) begin
+      use_clear_index_q <= use_clear_key.index;
+    end
+  end
 
   always_comb begin
     for (int unsigned event_index = 0; event_index < NumEvents; event_index++) begin
@@ -577,9 +628,12 @@ module mpim_opbuf_slot_table
     .flush_valid_i   (flush_valid_q),
     .flush_cmd_i     (flush_cmd_q),
     .data_complete_i (data_complete_i),
+    .use_clear_valid_i(use_clear_valid_q),
+    .use_clear_index_i(use_clear_index_q),
     .slot_state_i    (state_q),
     .slot_sourced_i  (sourced_q),
     .slot_source_i   (source_q),
+    .slot_shift_i    (shift_q),
     .lookup_valid_i  (lookup_valid_i),
     .lookup_cmd_i    (lookup_cmd_i),
     .lookup_operand_i(lookup_operand_i),

@@ -379,14 +379,15 @@ package mpim_pkg;
     round_t round;
   } slot_lookup_t;
 
-  // read_slot differs from slot for a lane source a linked to a producer, and read_ready tells
-  // the lanes that read_slot holds the operand
+  // read_slot differs from slot for a source linked to a producer, read_ready tells the lanes
+  // that read_slot holds the operand, and read_shift that it keeps the operand b beat mapping
   typedef struct packed {
     logic hit;
     slot_idx_t slot;
     slot_state_e state;
     slot_idx_t read_slot;
     logic read_ready;
+    logic read_shift;
   } slot_lookup_rsp_t;
 
   typedef struct packed {
@@ -408,7 +409,16 @@ package mpim_pkg;
     port_idx_t bank;
     slot_idx_t slot;
     slot_idx_t read_slot;
+    logic read_shift;
   } slot_ref_t;
+
+  // Beat mapping of a lane read's slot, and the map key of the source b use that a read with
+  // release_use gives back. A linked source b reads a slot that keeps the operand a mapping.
+  typedef struct packed {
+    logic shift;
+    cmd_idx_t cmd;
+    round_t round;
+  } lane_read_key_t;
 
   // read error summary of one queue entry
   typedef struct packed {

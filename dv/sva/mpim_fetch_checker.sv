@@ -265,20 +265,29 @@ module mpim_fetch_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ar_fire |-> !ar_producer_writes);
 
-    // links come only from the sole producer of source a, and a lane operation's link asks for
-    // a result slot while a copy's does not
+    // links come only from the sole producer of their source, a linked source b belongs to a
+    // lane operation with a vector b, and a lane operation's source a link asks for a result
+    // slot while a copy's and every source b link do not
     link_from_producer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_opbuf_link_valid_o[port]
-      |-> (fetch_opbuf_link_o[port].operand == OperandA)
-          && (fetch_opbuf_link_o[port].producer
-              == seq_src_producer_i[entry_t'(fetch_opbuf_link_o[port].cmd)][0].entry));
+      |-> ((fetch_opbuf_link_o[port].operand == OperandA)
+           && (fetch_opbuf_link_o[port].producer
+               == seq_src_producer_i[entry_t'(fetch_opbuf_link_o[port].cmd)][0].entry))
+          || ((fetch_opbuf_link_o[port].operand == OperandB)
+              && (fetch_opbuf_link_o[port].producer
+                  == seq_src_producer_i[entry_t'(fetch_opbuf_link_o[port].cmd)][1].entry)
+              && op_reads_b_vector(
+                  seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode,
+                  seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].b_scalar
+              )));
 
     link_result_of_lane_op :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_opbuf_link_valid_o[port]
       |-> (fetch_opbuf_link_o[port].result
-           == op_is_lane(seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode))
+           == (op_is_lane(seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode)
+               && (fetch_opbuf_link_o[port].operand == OperandA)))
           && (op_is_lane(seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode)
               || (seq_cmd_table_i[entry_t'(fetch_opbuf_link_o[port].cmd)].opcode == OpCopy)));
 

@@ -18,6 +18,7 @@ module mpim_lanes_checker
 
   input logic      [NumReaders-1:0] lanes_opbuf_rd_valid_o,
   input buf_rreq_t [NumReaders-1:0] lanes_opbuf_rd_o,
+  input lane_read_key_t [NumReaders-1:0] lanes_opbuf_rd_key_o,
   input logic      [NumReaders-1:0] opbuf_lanes_rd_valid_i,
 
   input logic      [NumLaneSlices-1:0] lanes_opbuf_wr_valid_o,
@@ -31,6 +32,8 @@ module mpim_lanes_checker
   input logic              dispatch_valid,
   input logic              dispatch_b_vector,
   input logic              dispatch_shared,
+  input logic              dispatch_ghost,
+  input logic              dispatch_b_late,
   input slot_ref_t         dispatch_a_ref,
   input slot_ref_t         dispatch_b_ref,
   input cmd_idx_t          dispatch_cmd,
@@ -97,21 +100,34 @@ module mpim_lanes_checker
       g_slice[slice].u_slice.start_valid_i |-> opbuf_lanes_rd_valid_i[slice]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       g_slice[slice].u_slice.start_valid_i && g_slice[slice].u_slice.start_b_vector_i
-        && !g_slice[slice].u_slice.start_shared_i |-> opbuf_lanes_rd_valid_i[NumLaneSlices+slice]);
+        && !g_slice[slice].u_slice.start_shared_i && !g_slice[slice].u_slice.start_b_late_i
+        |-> opbuf_lanes_rd_valid_i[NumLaneSlices+slice]);
+    // the b of a split sector arrived one cycle ahead, with its first entry
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      g_slice[slice].u_slice.start_valid_i && g_slice[slice].u_slice.start_b_late_i
+        |-> $past(g_slice[slice].u_slice.start_b_capture_i)
+            && $past(opbuf_lanes_rd_valid_i[NumLaneSlices+slice]));
   end
 
   // Requests reach the sub-banks two cycles after they leave the lanes, reads and writes
   // alike, so no two requests of one cycle may name one sub-bank of one bank. A reader names
-  // the sub-bank of its beat, turned by two for a b slot.
+  // the sub-bank of its beat, turned by two for a b slot, and the output register of its beat,
+  // turned by two for every b reader.
   localparam int unsigned NumRequests = NumReaders + NumLaneSlices;
 
   logic [NumRequests-1:0] request_valid;
   logic [NumRequests-1:0][PortIdxW+1:0] request_place;
+  logic [NumReaders-1:0][PortIdxW+1:0] output_place;
 
   always_comb begin
     for (int unsigned reader = 0; reader < NumReaders; reader++) begin
       request_valid[reader] = lanes_opbuf_rd_valid_o[reader];
       request_place[reader] = {
+        lanes_opbuf_rd_o[reader].bank,
+        2'(lanes_opbuf_rd_o[reader].beat
+           + (((reader >= NumLaneSlices) && lanes_opbuf_rd_key_o[reader].shift) ? 3'd2 : 3'd0))
+      };
+      output_place[reader] = {
         lanes_opbuf_rd_o[reader].bank,
         2'(lanes_opbuf_rd_o[reader].beat + ((reader >= NumLaneSlices) ? 3'd2 : 3'd0))
       };
@@ -131,6 +147,21 @@ module mpim_lanes_checker
           && (request_place[first] == request_place[second])))
       else $error("lane requests %0d and %0d name one sub-bank", first, second);
     end
+  end
+
+  for (genvar first = 0; first < NumReaders; first++) begin : g_output_clash
+    for (genvar second = first + 1; second < NumReaders; second++) begin : g_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(request_valid[first] && request_valid[second]
+          && (output_place[first] == output_place[second])))
+      else $error("lane reads %0d and %0d name one output register", first, second);
+    end
+  end
+
+  // an a read never names a slot with the b mapping
+  for (genvar slice = 0; slice < NumLaneSlices; slice++) begin : g_a_shift
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lanes_opbuf_rd_valid_o[slice] |-> !lanes_opbuf_rd_key_o[slice].shift);
   end
 
   // fp lanes run in lockstep and finish with the integer stage
@@ -176,7 +207,14 @@ module mpim_lanes_checker
 
   // scoreboard of dispatched sectors, every slice reads and writes them in dispatch order, the
   // last b read of a sector alone carries release_use, and result-ready and flags keep the order.
-  // A sector whose a and b name one slot has no b reads.
+  // A sector whose a and b name one slot has no b reads. A split sector makes its b reads with
+  // its first entry and its a reads and writes with the second.
+  logic a_entry;
+  logic b_entry;
+
+  assign a_entry = dispatch_valid && !dispatch_ghost;
+  assign b_entry = dispatch_valid && dispatch_b_vector && !dispatch_shared && !dispatch_b_late;
+
   localparam int unsigned RingSize = 1024;
   localparam int unsigned RingW = $clog2(RingSize);
 
@@ -207,12 +245,14 @@ module mpim_lanes_checker
     if (!rst_ni) begin
       dispatched_q   <= 0;
       b_dispatched_q <= 0;
-    end else if (dispatch_valid) begin
-      a_refs[ring(dispatched_q)] <= dispatch_a_ref;
-      last_flags[ring(dispatched_q)] <= dispatch_last;
-      cmds[ring(dispatched_q)] <= dispatch_cmd;
-      dispatched_q <= dispatched_q + 1;
-      if (dispatch_b_vector && !dispatch_shared) begin
+    end else begin
+      if (a_entry) begin
+        a_refs[ring(dispatched_q)] <= dispatch_a_ref;
+        last_flags[ring(dispatched_q)] <= dispatch_last;
+        cmds[ring(dispatched_q)] <= dispatch_cmd;
+        dispatched_q <= dispatched_q + 1;
+      end
+      if (b_entry) begin
         b_refs[ring(b_dispatched_q)] <= dispatch_b_ref;
         b_dispatched_q <= b_dispatched_q + 1;
       end
@@ -236,7 +276,7 @@ module mpim_lanes_checker
     // slice 0 reads a sector in the cycle it is dispatched, before the scoreboard has it
     assign a_expected = is_expected(
         a_reads_q[slice],
-        dispatched_q + longint'(dispatch_valid),
+        dispatched_q + longint'(a_entry),
         (a_reads_q[slice] == dispatched_q) ? dispatch_a_ref : a_refs[ring(
             a_reads_q[slice]
         )],
@@ -248,7 +288,7 @@ module mpim_lanes_checker
     );
     assign b_expected = is_expected(
         b_reads_q[slice],
-        b_dispatched_q + longint'(dispatch_valid && dispatch_b_vector && !dispatch_shared),
+        b_dispatched_q + longint'(b_entry),
         (b_reads_q[slice] == b_dispatched_q) ? dispatch_b_ref : b_refs[ring(
             b_reads_q[slice]
         )],

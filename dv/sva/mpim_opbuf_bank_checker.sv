@@ -12,6 +12,7 @@ module mpim_opbuf_bank_checker
 
   input logic      [ NumLaneReads-1:0] lane_rd_hit_i,
   input slot_idx_t [ NumLaneReads-1:0] lane_rd_slot_i,
+  input lane_read_key_t [NumLaneReads-1:0] lane_rd_key_i,
   input logic      [NumLaneSlices-1:0] lane_wr_hit_i,
   input slot_idx_t [NumLaneSlices-1:0] lane_wr_slot_i,
   input logic      [  NumSubBanks-1:0] lane_req,
@@ -35,17 +36,25 @@ module mpim_opbuf_bank_checker
 
   default disable iff (!rst_ni);
 
-  // the lanes' issue stage keeps their requests apart, so a sub-bank sees at most one of them
+  // the lanes' issue stage keeps their requests apart, so a sub-bank and an output register see
+  // at most one of them
   logic [NumSubBanks-1:0][4:0] sub_lane_requests;
+  logic [NumSubBanks-1:0][4:0] sub_lane_outputs;
   logic [NumSubBanks-1:0][4:0] sub_accesses;
 
   always_comb begin
     for (int unsigned sub = 0; sub < NumSubBanks; sub++) begin
       sub_lane_requests[sub] = '0;
+      sub_lane_outputs[sub] = '0;
       for (int unsigned reader = 0; reader < NumLaneReads; reader++) begin
         if (lane_rd_hit_i[reader]
-            && ((reader + ((reader >= NumLaneSlices) ? 2 : 0)) % NumSubBanks == sub)) begin
+            && ((reader + (((reader >= NumLaneSlices) && lane_rd_key_i[reader].shift) ? 2 : 0))
+                % NumSubBanks == sub)) begin
           sub_lane_requests[sub] += 1'b1;
+        end
+        if (lane_rd_hit_i[reader]
+            && ((reader + ((reader >= NumLaneSlices) ? 2 : 0)) % NumSubBanks == sub)) begin
+          sub_lane_outputs[sub] += 1'b1;
         end
       end
       for (int unsigned writer = 0; writer < NumLaneSlices; writer++) begin
@@ -62,14 +71,19 @@ module mpim_opbuf_bank_checker
     assert property (sub_lane_requests[sub] <= 5'd1)
     else $error("sub-bank %0d named by %0d lane requests", sub, sub_lane_requests[sub]);
 
+    assert property (sub_lane_outputs[sub] <= 5'd1)
+    else $error("output register %0d named by %0d lane reads", sub, sub_lane_outputs[sub]);
+
     assert property (sub_accesses[sub] <= 5'd1)
     else $error("sub-bank %0d granted %0d accesses", sub, sub_accesses[sub]);
   end
 
-  // the port decides the beat mapping, so every access must name a slot of that mapping
+  // An a read and every other access name a slot without the b mapping. A b read names the
+  // mapping of its slot, which is without it for a linked source b.
   for (genvar reader = 0; reader < NumLaneReads; reader++) begin : g_lane_read
     assert property (lane_rd_hit_i[reader]
-                     |-> shift[lane_rd_slot_i[reader][BankSlotW-1:0]] == (reader >= NumLaneSlices))
+                     |-> shift[lane_rd_slot_i[reader][BankSlotW-1:0]]
+                         == ((reader >= NumLaneSlices) && lane_rd_key_i[reader].shift))
     else $error("lane read %0d names a slot of the other beat mapping", reader);
   end
 

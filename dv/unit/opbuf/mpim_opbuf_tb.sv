@@ -54,6 +54,7 @@ module mpim_opbuf_tb;
   slot_lookup_rsp_t [              1:0] lane_lookup_rsp;
   logic             [ NumLaneReads-1:0] lane_rd_valid;
   buf_rreq_t        [ NumLaneReads-1:0] lane_rd;
+  lane_read_key_t   [ NumLaneReads-1:0] lane_rd_key;
   logic             [ NumLaneReads-1:0] lane_rd_rvalid;
   beat_data_t       [ NumLaneReads-1:0] lane_rd_data;
   logic             [NumLaneSlices-1:0] lane_wr_valid;
@@ -102,6 +103,7 @@ module mpim_opbuf_tb;
     .opbuf_lanes_lookup_rsp_o(lane_lookup_rsp),
     .lanes_opbuf_rd_valid_i(lane_rd_valid),
     .lanes_opbuf_rd_i(lane_rd),
+    .lanes_opbuf_rd_key_i(lane_rd_key),
     .opbuf_lanes_rd_valid_o(lane_rd_rvalid),
     .opbuf_lanes_rd_data_o(lane_rd_data),
     .lanes_opbuf_wr_valid_i(lane_wr_valid),
@@ -430,6 +432,20 @@ module mpim_opbuf_tb;
     return request;
   endfunction
 
+  // A b slot's release names its own map entry. Other slots name a command past the queue, whose
+  // key is never cleared.
+  function automatic lane_read_key_t read_key(int bank, int slot);
+    lane_read_key_t key;
+    int owner = model_key[bank][slot];
+    key.shift = model_shift[bank][slot];
+    key.cmd = '1;
+    key.round = round_t'(owner % NumRounds);
+    if (owner >= 0 && owner / KeysPerOperand == int'(OperandB)) begin
+      key.cmd = cmd_idx_t'(key_cmd(owner));
+    end
+    return key;
+  endfunction
+
   // a sub-bank takes one lane request per cycle
   function automatic bit lane_sub_take(int bank, int sub);
     if (lane_sub_used[bank][sub]) return 1'b0;
@@ -608,6 +624,7 @@ module mpim_opbuf_tb;
     for (int reader = 0; reader < NumLaneReads; reader++) begin
       lane_rd_valid[reader] = 1'b0;
       lane_rd[reader] = '0;
+      lane_rd_key[reader] = '0;
       if (lane_read_cands[reader/NumLaneSlices].size() != 0 && chance(rate_read)) begin
         int ref_id = pick(lane_read_cands[reader/NumLaneSlices]);
         int bank = ref_id / NumSlots;
@@ -618,6 +635,7 @@ module mpim_opbuf_tb;
             && lane_sub_take(bank, sub_of(bank, slot, beat))) begin
           lane_rd_valid[reader] = 1'b1;
           lane_rd[reader] = consumer_read(ref_id, beat, model_role[bank][slot] == RoleSource);
+          lane_rd_key[reader] = read_key(bank, slot);
         end
       end
     end
@@ -675,6 +693,7 @@ module mpim_opbuf_tb;
     lane_lookup = '0;
     lane_rd_valid = '0;
     lane_rd = '0;
+    lane_rd_key = '0;
     lane_wr_valid = '0;
     lane_wr = '0;
     result_ready_valid = 1'b0;
@@ -1117,6 +1136,7 @@ module mpim_opbuf_tb;
           lane_rd_valid[NumLaneSlices+slice] = 1'b1;
           lane_rd[NumLaneSlices+slice] = '{port_idx_t'(sector % NumBanks),
                                            slot_idx_t'(b_slot[sector]), beat_idx_t'(slice), 1'b0};
+          lane_rd_key[NumLaneSlices+slice].shift = 1'b1;
         end
         if (written >= 0 && written < sectors) begin
           lane_wr_valid[slice] = 1'b1;
@@ -1231,13 +1251,14 @@ module mpim_opbuf_tb;
   endtask
 
   task automatic link_request(int reader, int round, int producer, int producer_round,
-                              bit flush_producer, output bit ok, input bit result = 1'b0);
+                              bit flush_producer, output bit ok, input bit result = 1'b0,
+                              input operand_e operand = OperandA);
     bit done = 1'b0;
     ok = 1'b0;
     link_idle();
     link_valid[0] = 1'b1;
     link_req[0].cmd = cmd_idx_t'(reader);
-    link_req[0].operand = OperandA;
+    link_req[0].operand = operand;
     link_req[0].round = round_t'(round);
     link_req[0].producer = cmd_idx_t'(producer);
     link_req[0].producer_operand = OperandA;
@@ -1261,13 +1282,14 @@ module mpim_opbuf_tb;
     else seen_link_refusal++;
   endtask
 
-  task automatic link_lookup(int cmd, int round, output slot_lookup_rsp_t answer);
+  task automatic link_lookup(int cmd, int round, output slot_lookup_rsp_t answer,
+                             input operand_e operand = OperandA);
     bit granted = 1'b0;
     link_idle();
     wb_lookup_valid[0] = 1'b1;
     wb_lookup[0].bank = '0;
     wb_lookup[0].cmd = cmd_idx_t'(cmd);
-    wb_lookup[0].operand = OperandA;
+    wb_lookup[0].operand = operand;
     wb_lookup[0].round = round_t'(round);
     for (int tries = 0; tries < 20 && !granted; tries++) begin
       #1;
@@ -1316,6 +1338,39 @@ module mpim_opbuf_tb;
       check(granted && returned, "link case: writeback read not served");
     end
     repeat (4) link_clock();
+  endtask
+
+  // Lane b reads of beats 0 to 7 by readers 8 to 15 in consecutive cycles, the last with
+  // release_use and the reader's key, as the lanes read a linked source b (a slot without the
+  // b mapping, read crossed)
+  task automatic link_lane_b_read(int slot, int cmd, int round, output beat_data_t data[Beats]);
+    int returned = 0;
+    for (int beat = 0; beat < Beats; beat++) data[beat] = '0;
+    for (int cycle_index = 0; cycle_index < Beats + LaneReadLatency + 2; cycle_index++) begin
+      link_idle();
+      if (cycle_index < Beats) begin
+        lane_rd_valid[NumLaneSlices+cycle_index] = 1'b1;
+        lane_rd[NumLaneSlices+cycle_index].bank = '0;
+        lane_rd[NumLaneSlices+cycle_index].slot = slot_idx_t'(slot);
+        lane_rd[NumLaneSlices+cycle_index].beat = beat_idx_t'(cycle_index);
+        lane_rd[NumLaneSlices+cycle_index].release_use = (cycle_index == Beats - 1);
+        lane_rd_key[NumLaneSlices+cycle_index].shift = 1'b0;
+        lane_rd_key[NumLaneSlices+cycle_index].cmd = cmd_idx_t'(cmd);
+        lane_rd_key[NumLaneSlices+cycle_index].round = round_t'(round);
+      end
+      #1;
+      for (int beat = 0; beat < Beats; beat++) begin
+        if (lane_rd_rvalid[NumLaneSlices+beat]) begin
+          data[beat] = lane_rd_data[NumLaneSlices+beat];
+          returned++;
+        end
+      end
+      link_clock();
+    end
+    link_idle();
+    repeat (4) link_clock();
+    check(returned == Beats, $sformatf("link case: %0d of %0d lane b beats returned", returned,
+                                       Beats));
   endtask
 
   // result-ready of one slot, and optionally a flush in the same cycle
@@ -1472,6 +1527,42 @@ module mpim_opbuf_tb;
     link_lookup(0, 3, answer);
     link_expect(answer, 1'b0, 0, SlotFree, "producer release after its reader left");
     link_retire(0);
+
+    // A source b link. The lanes read the producer's slot crossed and give the use back under
+    // the reader's key, so a later flush of the reader leaves the producer's own use in place.
+    link_alloc(0, 0, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(1, 0, 0, 0, 1'b0, ok, 1'b0, OperandB);
+    check(ok, "link case: source b link refused");
+    link_lookup(1, 0, answer, OperandB);
+    link_expect_read(answer, producer_slot, 1'b1, "source b link");
+    check(!answer.read_shift, "link case: source b link read with the b mapping");
+    link_lane_b_read(producer_slot, 1, 0, read_back);
+    check(read_back == written, "link case: crossed lane b read returned other data");
+    link_lookup(1, 0, answer, OperandB);
+    link_expect(answer, 1'b0, 0, SlotFree, "source b entry after the lanes' release");
+    link_flush(1);
+    link_lookup(0, 0, answer);
+    link_expect(answer, 1'b1, producer_slot, SlotResultReady, "producer after a read b link flush");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(0, 0, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after a read b link flush");
+    link_retire(0);
+    link_retire(1);
+
+    // a source b link that the lanes never read is given back by the reader's flush
+    link_alloc(2, 1, 1'b1, producer_slot);
+    link_fill(producer_slot, written);
+    link_request(3, 1, 2, 1, 1'b0, ok, 1'b0, OperandB);
+    check(ok, "link case: second source b link refused");
+    link_flush(3);
+    link_lookup(3, 1, answer, OperandB);
+    link_expect(answer, 1'b0, 0, SlotFree, "flushed source b link");
+    link_read(producer_slot, 1'b1, read_back);
+    link_lookup(2, 1, answer);
+    link_expect(answer, 1'b0, 0, SlotFree, "producer release after an unread b link flush");
+    link_retire(2);
+    link_retire(3);
 
     // A lane source a linked with a result slot. The lanes read the producer's slot once its
     // result is ready and write the fresh slot, and the link use ends with the reader's result.
