@@ -483,3 +483,25 @@ AR9.
      - medium
      - When A and B name the same slot, the sector has no B reads. Each beat is read once through the A read and feeds both operands.
      - Lanes checker (a sector with one slot makes no B read), ``shared_source`` (listed until source B links are built, because the case does not arise before that).
+
+Source B links
+--------------
+
+Building source B links in the reader's bank showed one case that the
+plan's lane timing does not serve. The fix below has not been through a
+review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LB1
+     - FMUL F = G × C, where C is linked, G is read from the vault and G and C are congruent modulo 8 KiB. Sector i of G and of C lies in one bank, and C's result slot has the A beat mapping, so the A read and the B read of beat k name sub-bank k mod 4 of that bank in the same cycle. The lane timing is fixed after issue, and no bubble separates two reads of one sector.
+     - high
+     - A B read of a slot without the B mapping is crossed (RAM access in sub-bank k mod 4, output register of (k + 2) mod 4), and the issue check keeps both free. A crossed B in the bank of A is issued as a split sector, its B reads one cycle before its A reads, and the slices hold B for that cycle. The sector costs one issue cycle.
+     - ``lane_link`` (G × C and FMA on two linked producers, operands congruent at four ports), ``random_chain``, lanes checker (no two lane requests of a cycle on one sub-bank or output register), bank checker, ``make test-opbuf`` (a crossed B read and its keyed release).

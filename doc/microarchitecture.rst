@@ -73,7 +73,8 @@ COPY       A sector ``i`` in A's bank, none when   writeback of D sector ``i``
 FILL       D sector ``i`` in D's bank              writeback of D sector ``i``
 lane op    A sector ``i`` in A's bank, or a result writeback of D sector ``i``
            slot there when source A is linked
-lane op    B sector ``i`` in B's bank (vector B)   lanes, after reading it
+lane op    B sector ``i`` in B's bank (vector B),  lanes, after reading it
+           none when source B is linked
 ========== ======================================= ==========================
 
 A lane result overwrites its A slot in place, so the writeback of D sector
@@ -103,10 +104,8 @@ selected by the registered index. Operands A and B keep their places in
 the current command, and a flag chooses which one a visit reads (lower
 index first, A before B at one index, D for FILL). Visits are issued one
 per cycle, so a command without work on the port, with ``run`` low or of
-zero length costs no cycle. Only source A of a COPY is linked, so a walker
-holds the index, link range and FILL flag of source A's producer and only
-the offset and sector count of source B's producer, which are enough to
-hold a visit.
+zero length costs no cycle. A walker holds the producer fields of both
+sources of its current command, because either source can be linked.
 
 A visit raises an allocation request only while the command's ``run`` is
 set and its source wait is low (FILL ignores the wait), and only after
@@ -148,9 +147,12 @@ single-port RAMs of 64 rows of 256 bits behind ``mpim_ram_1rw``. Beat ``b``
 of a slot sits at row ``{slot, b / 4}`` of sub-bank ``b mod 4``, and a slot
 allocated for operand B uses sub-bank ``(b + 2) mod 4``. With A, B and the
 destination congruent modulo 8 KiB, the A and B reads of one beat then land
-on different sub-banks of one bank. Fills take the mapping from the slot
-and every other access from its port, so a lane B read names a B slot and
-every other lane or writeback access a slot that is not.
+on different sub-banks of one bank. Fills take the mapping from the slot.
+A lane B read carries the mapping of the slot it reads (``shift`` in
+``lane_read_key_t``), which the lookup answered as ``read_shift``. It is
+set for a B slot and clear for a producer's result slot that source B
+linked to. Every other lane or writeback access names a slot without the
+B mapping.
 
 Allocation. ``opbuf_fetch_alloc_ready[p]`` and ``opbuf_fetch_alloc_slot[p]``
 are valid in the same cycle as the request and depend only on the bank's
@@ -202,8 +204,12 @@ fill                         from registered state, while the bank's
 
 Each bank keeps the data of the last lane read of each sub-bank in a
 register, and lane reader ``k`` chooses among the 32 banks' registers of its
-own sub-bank, so no reader selects among the 128 sub-banks. The writeback
-data of a bank has a register of its own.
+own sub-bank, so no reader selects among the 128 sub-banks. A B read of a
+slot without the B mapping (a crossed read) reads sub-bank ``k mod 4`` and
+its data is placed in the register of ``(k + 2) mod 4``, which B reader
+``k`` selects, so a crossed read holds two sub-banks of its bank for one
+cycle, one for the RAM access and one for the output register. The
+writeback data of a bank has a register of its own.
 
 A fill beat that is not taken stays valid and unchanged. Taken beats are
 written in order as soon as no lane access holds their sub-bank. The fill
@@ -254,23 +260,24 @@ order. Reads and result writes reach their sub-banks two cycles after they
 leave the lanes, so a result write follows the read of its beat by
 ``WriteDistance`` = ``LaneReadLatency + LaneLatency`` = 15 cycles.
 
-Issue check. The issue stage keeps the A bank, the B bank and whether a B
-read was made for each sector issued in the last 21 cycles, and inserts a
-bubble while the next sector would meet one of them on a sub-bank. With
-the fixed slice timing and the beat mapping of the buffer, a sector issued
-``j`` cycles after another can meet it on one sub-bank of a shared bank
-only at these distances:
+Issue check. The issue stage keeps the A bank, the B bank, whether a B
+read was made and whether it was crossed for each sector issued in the
+last 21 cycles, and inserts a bubble while the next sector would meet one
+of them on a sub-bank. RAM accesses and output registers are checked
+apart. An A read and a result write name sub-bank offset 0, and a B read
+names offset 2 for its output register and for its RAM access, except a
+crossed read, whose RAM access has offset 0. With the fixed slice timing,
+two accesses of one kind by sectors issued ``j`` cycles apart can meet on
+one sub-bank of a shared bank only at these distances:
 
-============================== =========================== ================
-Access of the next sector      Access of the earlier one   ``j``
-============================== =========================== ================
-A read                         A read                      4
-B read                         B read                      4
-A read                         B read                      2, 6
-B read                         A read                      2, 6
-A read                         result write                11, 15, 19
-B read                         result write                9, 13, 17, 21
-============================== =========================== ================
+================================== ==================== ==================
+Accesses                           Sub-bank offsets     ``j``
+================================== ==================== ==================
+a read of each sector              equal                4
+a read of each sector              two apart            2, 6
+next read, earlier result write    equal                11, 15, 19
+next read, earlier result write    two apart            9, 13, 17, 21
+================================== ==================== ==================
 
 A result write goes to the A slot's bank, so two result writes meet
 exactly when the two A reads do. The result write of the next sector
@@ -282,9 +289,22 @@ lie in consecutive banks, so bubbles occur only at command boundaries
 Shared slot. When source A and source B name the same slot of one bank,
 the sector has no B reads. Slice ``k`` reads beat ``k`` once through its A
 read and feeds it to both operands, and the A read of the last beat
-carries ``release_use`` (review row AR9). The fetch links only source A
-and gives source B a slot of its own, so the case arises only once source
-B links are built.
+carries ``release_use`` for source B's use (review row AR9). This happens
+when both sources link to one producer sector.
+
+Split sector. A crossed B read and the A read of the same sector in one
+bank would need one sub-bank in the same cycle, which no bubble can
+separate. This happens when a linked B is congruent with A modulo 8 KiB
+and the two name different slots. The issue stage then sends the sector
+as two entries one cycle apart. The first makes only the B reads,
+``release_use`` included, and the second makes the A reads and carries
+the sector through the slices, where each slice takes B from a register
+that holds the beat read one cycle earlier. Entries one cycle apart never
+meet on a sub-bank or an output register, because the distance is odd.
+The issue check tests the B reads at the first entry and the A reads and
+result writes at the second, so a split sector costs one issue cycle. The
+lanes checker asserts that no two lane requests of one cycle name one
+sub-bank or one output register.
 
 Completion. A sector leaves the completion queue two cycles after slice
 7's write request, when that write has reached the RAM, and the lanes then
@@ -397,18 +417,17 @@ Field          Meaning
 
 At source sector ``i`` the walker forms ``j = i + offset``. A sector with
 no live producer, or with ``j`` outside the producer's destination, is
-allocated and read at once. Source A of a COPY or of a lane operation with
-``j < whole`` and ``home`` set raises a link request. Every other sector
-with ``j`` in range waits until the producer is data-complete and then
-reads memory, and so does a refused link.
+allocated and read at once. Source A of a COPY or of a lane operation, and
+a vector source B, with ``j < whole`` and ``home`` set raise a link
+request. Every other sector with ``j`` in range waits until the producer
+is data-complete and then reads memory, and so does a refused link.
 
 ================================================ =============================
 Source sector                                    Outcome
 ================================================ =============================
 no live producer, or outside its destination     read at once
-source A, whole producer sector, ``home``        link, or wait if refused
+whole producer sector, ``home``                  link, or wait if refused
 producer's partial last sector                   wait, then read memory
-lane operation source B                          wait, then read memory
 producer's result in another bank                wait, then read memory
 two or more older writers, or a host wait        whole command waits
 ================================================ =============================
@@ -428,10 +447,17 @@ becomes RESULT_READY. A flush of the reader kills the result slot and gives
 the use back through its map entry, and a result and a flush in one cycle
 give it back once. The writeback reads the result slot as any A slot.
 
-Source B is not linked. The lanes end a B use with the ``release_use`` of
-their last B read, which names only the slot, so a flush of a cancelled
-reader could not tell whether the B link use of a sector was already given
-back. A linked sector counts as read for ``fetch_seq_src_done`` and for the
+A linked source B takes no slot. The reader's B map entry is marked linked
+and names the producer's slot, as for a COPY. The lanes end every B use,
+own slot or link, with the ``release_use`` of the last B read, or of the
+last A read of a shared slot, and that read names the reader's B map key
+(command and round) in ``lane_read_key_t``. The slot table clears that map
+entry one cycle after the use is given back, so a later flush of the
+reader gives back only the links that the lanes have not yet read. The
+lanes read every sector of a command before the command can be flushed,
+because the flush waits for ``lanes_seq_done_ptr``.
+
+A linked sector counts as read for ``fetch_seq_src_done`` and for the
 hazard filter. The reader's writeback waits for RESULT_READY like any COPY
 (DR1). A read error of the producer holds the frontier at the producer and
 cancels the reader, which then writes nothing.
@@ -443,17 +469,19 @@ state:
 Map entry                ``read_slot``          ``read_ready``
 ======================== ===================== ================================
 own slot                 the slot              slot SOURCE_VALID
-linked (COPY source A)   the producer's slot   slot RESULT_READY
+linked (COPY source A,   the producer's slot   slot RESULT_READY
+source B)
 result slot              the producer's slot   result slot SOURCE_VALID and
                                                producer's slot RESULT_READY
 ======================== ===================== ================================
 
 The link request (``fetch_opbuf_link``) names the reader's map key
-(command, A, round), the producer's (command, A or D for a FILL, round) and
-``result``, set for a lane operation.
+(command, A or B, round), the producer's (command, A or D for a FILL,
+round) and ``result``, set for source A of a lane operation.
 It is held until ``opbuf_fetch_link_done``, one cycle after the request.
-The producer's map entry is read in the request cycle, and in the next
-cycle the link is granted (``opbuf_fetch_link_ok``) only if the slot is
+The producer's map entry is read in the request cycle, when the request is
+also registered, and in the next cycle, from that register, the link is
+granted (``opbuf_fetch_link_ok``) only if the slot is
 allocated and still carries the producer's key, no release, flush or
 departure of its owner touches the slot in that cycle, the producer was not
 data-complete in the cycle before, the slot has fewer than seven uses, and the bank has more
@@ -463,9 +491,9 @@ requests an allocation, which the walker never does while it links. A COPY
 link takes no free slot and a lane link takes one while more than the
 reserve is free, so links never reach the reserve, and the oldest command
 still allocating keeps it. A granted link adds a use and marks the slot
-linked. A COPY link writes the reader's map entry with a linked flag, a
-lookup of that entry answers with the producer's slot and state, and the
-reader's read with ``release_use`` ends its use. A lane link writes the
+linked. A COPY link and a B link write the reader's map entry with a
+linked flag, a lookup of that entry answers with the producer's slot and
+state, and the reader's read with ``release_use`` ends its use. A lane link writes the
 reader's map entry with its result slot as described above.
 
 A flush of an owner frees its slots as before, except a linked slot, from
@@ -474,8 +502,9 @@ or becomes data-complete drops its key, so a later flush or map clear of
 that queue entry leaves it alone, and it is freed when its last link use
 ends. A link granted in the cycle in which its producer becomes
 data-complete is therefore safe, and the grant reads data-complete one
-cycle late to keep it off the sequencer's path. A flush of a reader gives back the use of each of its linked map
-entries one cycle after the flush. The map entries of a data-complete
+cycle late to keep it off the sequencer's path. A flush of a reader gives
+back the use of each of its linked map entries, A and B, one cycle after
+the flush. The map entries of a data-complete
 command are held clear.
 
 Vault port

@@ -48,12 +48,14 @@ What the current RTL does, as exercised by the tests listed below:
   F64, round to nearest even with subnormals kept, canonical NaN and sticky
   flags over the elements within the length, from one fused multiply-add
   datapath per lane pair (32 in all).
-- Ordering between commands: source A of a COPY or of a lane operation
-  whose sector is a whole sector of the one queued command writing that
-  range, with the result in the same bank, is linked to that command's
-  result slot in the buffer, and a linked lane operation writes its result
-  into a fresh slot. Other sources that meet an older destination, source
-  B of a lane operation among them, are read from memory after that
+- Ordering between commands: source A of a COPY, and source A or a vector
+  source B of a lane operation, whose sector is a whole sector of the one
+  queued command writing that range, with the result in the same bank, is
+  linked to that command's result slot in the buffer, and a lane operation
+  whose source A is linked writes its result into a fresh slot. Every use
+  that a link adds is given back under the reader's map key, so a flush of
+  a cancelled reader gives back only the uses it still holds. Other
+  sources that meet an older destination are read from memory after that
   command is data-complete. Writes are released behind a frontier that
   stops at faults, at open or failed reads and at host waits.
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
@@ -79,9 +81,9 @@ What the current RTL does, as exercised by the tests listed below:
 - Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
   has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-Source B of a lane operation does not take its data from an older
-command's result in the buffer. It waits for that command to be
-data-complete and reads memory. See the known issues.
+A source whose producer's result lies in another bank than the reader's
+sector is not linked. It waits for the producer to be data-complete and
+reads memory. See the known issues.
 
 ## Use
 
@@ -205,21 +207,23 @@ Each line is a missing feature, a failing test kept in the suite, a
 missed target or a weakness found by reasoning or by a probe. The failing
 tests are also listed in `dv/tests/known_issues.txt`.
 
-- Forwarding is not complete. `doc/interface.rst` now links source A and
+- Forwarding is not complete. `doc/interface.rst` links source A and
   source B of a lane operation and a COPY source to an older command's
-  whole-sector result in any bank, but the RTL links only source A and a
-  COPY source, and only when the producer's result lies in the reader's
-  bank. Other sources wait until the producer is data-complete and read
-  memory, which is correct but costs a vault round trip per dependent
-  command. The lanes end a B use by slot alone, so a flush could not tell
-  whether a linked B use was already given back. `lane_link`,
-  `random_chain`, `cross_bank_link` and `shared_source` expect the links
-  and fail on those read counts only (listed); their images and records
-  match. `forward_link`, `lane_link` and the predictor of `random_chain`
-  still expect vault reads where the producer's result lies in another
-  bank, so they must change when cross-bank links are built. The single
-  read of a slot named by both sources (AR9) is in the lanes but no test
-  reaches it before B links exist.
+  whole-sector result in any bank, but the RTL links only when the
+  producer's result lies in the reader's bank. Other sources wait until
+  the producer is data-complete and read memory, which is correct but
+  costs a vault round trip per dependent command. `cross_bank_link`
+  expects those links and fails on the read counts only (listed). Its
+  image and records match. `forward_link`, `lane_link` and the predictor
+  of `random_chain` still expect vault reads where the producer's result
+  lies in another bank, so they must change when cross-bank links are
+  built. There is no registered link network between walkers and other
+  banks, and the link cap does not count link uses (AR5), which matters
+  only once links reach other banks.
+- A linked source B congruent with source A modulo 8 KiB is issued to the
+  lanes as a split sector (review row LB1), which costs one issue cycle
+  per sector. A stream of such dependent operations therefore runs at
+  half the lane rate. No target covers dependent streams.
 - `reserve_links` builds the AR5 deadlock case as far as the ports allow
   (at most 30 of the 32 slots of bank 0 can be linked with the "only
   queued writer" rule) and passes on this RTL, which cannot link across
