@@ -64,13 +64,14 @@ Unit                    Cells     Slack    Worst path
                                            ahead of the release
 ``mpim_fetch_walker``   24,545    +184.2   entry run flag to the walker's tag
 (one of 32)                                claim (input to output), with its read
-                                           side in ``mpim_fetch_reads``
+                                           side in ``mpim_fetch_reads``, before
+                                           source B links
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
                                            tree, before the lane-link change and
                                            the split of the walker
 ``mpim_opbuf_bank``     60,892    -0.3     link request into the slot map's valid
-                                           bits
-(one of 32)
+(one of 32)                                bits, before the link check read a
+                                           registered copy of the request
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
 ``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum,
