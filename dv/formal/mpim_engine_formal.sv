@@ -137,6 +137,7 @@ module mpim_engine_formal
   slot_lookup_rsp_t [1:0] opbuf_lanes_lookup_rsp;
   logic [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid;
   buf_rreq_t [2*NumLaneSlices-1:0] lanes_opbuf_rd;
+  lane_read_key_t [2*NumLaneSlices-1:0] lanes_opbuf_rd_key;
   logic [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid;
   beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data;
   logic [NumLaneSlices-1:0] lanes_opbuf_wr_valid;
@@ -292,6 +293,7 @@ module mpim_engine_formal
       .opbuf_lanes_lookup_rsp_o(opbuf_lanes_lookup_rsp),
       .lanes_opbuf_rd_valid_i(lanes_opbuf_rd_valid),
       .lanes_opbuf_rd_i(lanes_opbuf_rd),
+      .lanes_opbuf_rd_key_i(lanes_opbuf_rd_key),
       .opbuf_lanes_rd_valid_o(opbuf_lanes_rd_valid),
       .opbuf_lanes_rd_data_o(opbuf_lanes_rd_data),
       .lanes_opbuf_wr_valid_i(lanes_opbuf_wr_valid),
@@ -329,6 +331,7 @@ module mpim_engine_formal
       .opbuf_lanes_lookup_rsp_i(opbuf_lanes_lookup_rsp),
       .lanes_opbuf_rd_valid_o(lanes_opbuf_rd_valid),
       .lanes_opbuf_rd_o(lanes_opbuf_rd),
+      .lanes_opbuf_rd_key_o(lanes_opbuf_rd_key),
       .opbuf_lanes_rd_valid_i(opbuf_lanes_rd_valid),
       .opbuf_lanes_rd_data_i(opbuf_lanes_rd_data),
       .lanes_opbuf_wr_valid_o(lanes_opbuf_wr_valid),

@@ -21,6 +21,7 @@ module mpim_lanes_formal
 
     output logic       [2*NumLaneSlices-1:0] lanes_opbuf_rd_valid_o,
     output buf_rreq_t  [2*NumLaneSlices-1:0] lanes_opbuf_rd_o,
+    output lane_read_key_t [2*NumLaneSlices-1:0] lanes_opbuf_rd_key_o,
     input  logic       [2*NumLaneSlices-1:0] opbuf_lanes_rd_valid_i,
     input  beat_data_t [2*NumLaneSlices-1:0] opbuf_lanes_rd_data_i,
 
@@ -61,6 +62,7 @@ module mpim_lanes_formal
   assign lanes_opbuf_lookup_o = '0;
   assign lanes_opbuf_rd_valid_o = '0;
   assign lanes_opbuf_rd_o = '0;
+  assign lanes_opbuf_rd_key_o = '0;
   assign lanes_opbuf_wr_valid_o = '0;
   assign lanes_opbuf_wr_o = '0;
   assign lanes_opbuf_result_ready_valid_o = 1'b0;
