@@ -481,10 +481,10 @@ round) and ``result``, set for source A of a lane operation.
 It is held until ``opbuf_fetch_link_done``, one cycle after the request.
 The producer's map entry is read in the request cycle, when the request is
 also registered, and in the next cycle, from that register, the link is
-granted (``opbuf_fetch_link_ok``) only if the slot is
-allocated and still carries the producer's key, no release, flush or
-departure of its owner touches the slot in that cycle, the producer was not
-data-complete in the cycle before, the slot has fewer than seven uses, and the bank has more
+granted (``opbuf_fetch_link_ok``) only if the slot is allocated and still
+carries the producer's key, no release, flush or departure of its owner
+touches the slot in that cycle, the producer was not data-complete in the
+cycle before, the slot has fewer than seven uses, and the bank has more
 than ``SlotReserve`` free slots, the same test as an allocation without
 ``use_reserve``. A link with ``result`` is also refused while the walker
 requests an allocation, which the walker never does while it links. A COPY
@@ -493,8 +493,9 @@ reserve is free, so links never reach the reserve, and the oldest command
 still allocating keeps it. A granted link adds a use and marks the slot
 linked. A COPY link and a B link write the reader's map entry with a
 linked flag, a lookup of that entry answers with the producer's slot and
-state, and the reader's read with ``release_use`` ends its use. A lane link writes the
-reader's map entry with its result slot as described above.
+state, and the reader's read with ``release_use`` ends its use. A lane
+operation's A link writes the reader's map entry with its result slot as
+described above.
 
 A flush of an owner frees its slots as before, except a linked slot, from
 which it takes only the owner's use. A linked slot whose owner is flushed
@@ -504,8 +505,7 @@ ends. A link granted in the cycle in which its producer becomes
 data-complete is therefore safe, and the grant reads data-complete one
 cycle late to keep it off the sequencer's path. A flush of a reader gives
 back the use of each of its linked map entries, A and B, one cycle after
-the flush. The map entries of a data-complete
-command are held clear.
+the flush. The map entries of a data-complete command are held clear.
 
 Vault port
 ----------
