@@ -148,7 +148,7 @@ step times are not those of a fresh clone.
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line, before source B links were built. With source B links, 37 of the four-port lines that touch links, lanes, copies and fills (`random_chain` seeds 2 and 3 included) pass and `cross_bank_link` fails in both four-port builds (listed). `make test` as a whole has not run on this RTL | `make test` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line, before source B links were built. With source B links, the 58 four-port lines of the ci tier were run without coverage: 56 pass and `cross_bank_link` fails in both four-port builds (listed), and `random_chain` seeds 2 and 3 of the full tier pass. `make test` itself, with its coverage builds and the model self-check, has not run on this RTL | `make test` |
 | Coverage of the four-port runs, merged | 99.3% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | no full-size line was run on the landed RTL. On the merged RTL that still carried the granule return buffer `target_lanes` 1 and 2, `target_copy`, `lane_clash`, `target_host_share` 1 and `target_host_share_ports` 1 passed, and `wgap`, `reset_traffic` 1 and 3, `cross_bank_link` and, through that buffer, `target_host_share` 2 and `target_host_share_ports` 2 failed | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
