@@ -69,9 +69,9 @@ Unit                    Cells     Slack    Worst path
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
                                            tree, before the lane-link change and
                                            the split of the walker
-``mpim_opbuf_bank``     60,892    -0.3     link request into the slot map's valid
-(one of 32)                                bits, before the link check read a
-                                           registered copy of the request
+``mpim_opbuf_bank``     64,609    +131.4   a B reader's beat mapping (lane read
+(one of 32)                                key) to a writeback read ready
+                                           (input to output)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
 ``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum,

@@ -191,7 +191,7 @@ netlists and timing models.
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
 | `mpim_fetch_walker` (one of 32) | 24,545 | +184.2 | entry run flag to the tag claim (input to output), on the merged RTL with the granule return buffer, before source B links; not rerun since | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change and the split of the walker's read side | `make synth-mpim_fetch` |
-| `mpim_opbuf_bank` (one of 32) | 60,892 | -0.3 | link request into the slot map's valid bits (input to register), before the link check read a registered copy of the request; not rerun since | `make synth-mpim_opbuf_bank` |
+| `mpim_opbuf_bank` (one of 32) | 64,609 | +131.4 | a B reader's beat mapping (lane read key) to a writeback read ready (input to output) | `make synth-mpim_opbuf_bank` |
 | `mpim_opbuf` | 2,726,348 | -430.2 | lane result-write request through a bank to a lane read ready (input to output), before the conflict-free lane access | `make synth-mpim_opbuf` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | operand B into the first stage of the low-half datapath | `make synth-mpim_lanes_fma` |
 | `mpim_lanes` | 2,008,539 | +104.6 | a slice's opcode into the ALU sum, before the conflict-free lane access | `make synth-mpim_lanes` |
@@ -275,10 +275,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (`make synth-mpim_opbuf`, `make synth-mpim_lanes`), so whether the
   -430.2 ps path is gone is not measured. The writeback read ready of the
   whole buffer failed by 185.9 ps in an earlier trial of registered lane
-  readies and is unchanged. One bank missed by 0.3 ps on the link
-  request into the slot map (`make synth-mpim_opbuf_bank`). The link
-  check now reads a registered copy of the request, which should remove
-  that path, but the bank has not been synthesized again. The block runs
+  readies and is unchanged. One bank now meets timing with 131.4 ps
+  to spare (`make synth-mpim_opbuf_bank`), since the link check reads a
+  registered copy of the request. The block runs
   (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to the
   end.
 - In the four-port builds a command meets its own bank every four sectors,
