@@ -100,13 +100,13 @@ RTL. The whole-buffer and lanes runs have not been repeated on this RTL,
 so the two rows above are from the earlier RTL. A bank run of the same
 change before the fill claim failed by 340.1 ps from the flush input
 through the fill's flush kill to the writeback read ready. The writeback
-now gives way to the fill head's claim, which leaves out the kill. The
-bank run on the landed RTL, with the slot map in its own module, misses
-by 0.3 ps on the link request into the slot map's valid bits (input to
-register), and an earlier run of the lane change before the slot map
-split missed by 142.0 ps on the link request into the free count. The
-link check of the slot table did not change in either, and the cause was
-not found. In the earlier trial of registered lane readies the writeback
+now gives way to the fill head's claim, which leaves out the kill. Earlier
+bank runs missed by 0.3 ps on the link request into the slot map's valid
+bits and by 142.0 ps on the link request into the free count, both input
+to register. The link check now reads a copy of the request registered
+with the map read, and the bank meets timing with 131.4 ps to spare, its
+worst path running from a B reader's beat mapping to a writeback read
+ready. In the earlier trial of registered lane readies the writeback
 read ready of the whole buffer was left at -185.9 ps, and that path is not
 changed here, so it is expected to remain.
 
