@@ -62,10 +62,9 @@ Unit                    Cells     Slack    Worst path
 ``mpim_writeback``      1,129,987 +153.5   command table into a walker's
                                            open-write count, before the reads
                                            ahead of the release
-``mpim_fetch_walker``   24,545    +184.2   entry run flag to the walker's tag
+``mpim_fetch_walker``   25,452    +248.5   entry run flag to the walker's tag
 (one of 32)                                claim (input to output), with its read
-                                           side in ``mpim_fetch_reads``, before
-                                           source B links
+                                           side in ``mpim_fetch_reads``
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
                                            tree, before the lane-link change and
                                            the split of the walker

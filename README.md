@@ -189,7 +189,7 @@ netlists and timing models.
 | `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
-| `mpim_fetch_walker` (one of 32) | 24,545 | +184.2 | entry run flag to the tag claim (input to output), on the merged RTL with the granule return buffer, before source B links; not rerun since | `make synth-mpim_fetch_walker` |
+| `mpim_fetch_walker` (one of 32) | 25,452 | +248.5 | entry run flag to the tag claim (input to output), with source B links | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change and the split of the walker's read side | `make synth-mpim_fetch` |
 | `mpim_opbuf_bank` (one of 32) | 64,609 | +131.4 | a B reader's beat mapping (lane read key) to a writeback read ready (input to output) | `make synth-mpim_opbuf_bank` |
 | `mpim_opbuf` | 2,726,348 | -430.2 | lane result-write request through a bank to a lane read ready (input to output), before the conflict-free lane access | `make synth-mpim_opbuf` |
