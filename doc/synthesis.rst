@@ -62,15 +62,15 @@ Unit                    Cells     Slack    Worst path
 ``mpim_writeback``      1,129,987 +153.5   command table into a walker's
                                            open-write count, before the reads
                                            ahead of the release
-``mpim_fetch_walker``   24,545    +184.2   entry run flag to the walker's tag
+``mpim_fetch_walker``   25,452    +248.5   entry run flag to the walker's tag
 (one of 32)                                claim (input to output), with its read
                                            side in ``mpim_fetch_reads``
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
                                            tree, before the lane-link change and
                                            the split of the walker
-``mpim_opbuf_bank``     60,892    -0.3     link request into the slot map's valid
-                                           bits
-(one of 32)
+``mpim_opbuf_bank``     64,609    +131.4   a B reader's beat mapping (lane read
+(one of 32)                                key) to a writeback read ready
+                                           (input to output)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
 ``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum,
@@ -99,13 +99,13 @@ RTL. The whole-buffer and lanes runs have not been repeated on this RTL,
 so the two rows above are from the earlier RTL. A bank run of the same
 change before the fill claim failed by 340.1 ps from the flush input
 through the fill's flush kill to the writeback read ready. The writeback
-now gives way to the fill head's claim, which leaves out the kill. The
-bank run on the landed RTL, with the slot map in its own module, misses
-by 0.3 ps on the link request into the slot map's valid bits (input to
-register), and an earlier run of the lane change before the slot map
-split missed by 142.0 ps on the link request into the free count. The
-link check of the slot table did not change in either, and the cause was
-not found. In the earlier trial of registered lane readies the writeback
+now gives way to the fill head's claim, which leaves out the kill. Earlier
+bank runs missed by 0.3 ps on the link request into the slot map's valid
+bits and by 142.0 ps on the link request into the free count, both input
+to register. The link check now reads a copy of the request registered
+with the map read, and the bank meets timing with 131.4 ps to spare, its
+worst path running from a B reader's beat mapping to a writeback read
+ready. In the earlier trial of registered lane readies the writeback
 read ready of the whole buffer was left at -185.9 ps, and that path is not
 changed here, so it is expected to remain.
 

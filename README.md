@@ -48,12 +48,14 @@ What the current RTL does, as exercised by the tests listed below:
   F64, round to nearest even with subnormals kept, canonical NaN and sticky
   flags over the elements within the length, from one fused multiply-add
   datapath per lane pair (32 in all).
-- Ordering between commands: source A of a COPY or of a lane operation
-  whose sector is a whole sector of the one queued command writing that
-  range, with the result in the same bank, is linked to that command's
-  result slot in the buffer, and a linked lane operation writes its result
-  into a fresh slot. Other sources that meet an older destination, source
-  B of a lane operation among them, are read from memory after that
+- Ordering between commands: source A of a COPY, and source A or a vector
+  source B of a lane operation, whose sector is a whole sector of the one
+  queued command writing that range, with the result in the same bank, is
+  linked to that command's result slot in the buffer, and a lane operation
+  whose source A is linked writes its result into a fresh slot. Every use
+  that a link adds is given back under the reader's map key, so a flush of
+  a cancelled reader gives back only the uses it still holds. Other
+  sources that meet an older destination are read from memory after that
   command is data-complete. Writes are released behind a frontier that
   stops at faults, at open or failed reads and at host waits.
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
@@ -79,9 +81,9 @@ What the current RTL does, as exercised by the tests listed below:
 - Two builds with identical ports: `mpim_full` and `mpim_intmove`, which
   has no floating-point hardware and answers FP opcodes with UNSUPPORTED.
 
-Source B of a lane operation does not take its data from an older
-command's result in the buffer. It waits for that command to be
-data-complete and reads memory. See the known issues.
+A source whose producer's result lies in another bank than the reader's
+sector is not linked. It waits for the producer to be data-complete and
+reads memory. See the known issues.
 
 ## Use
 
@@ -146,11 +148,11 @@ step times are not those of a fresh clone.
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line (source B and cross-bank links not built) | `make test` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line, before source B links were built. With source B links, the 58 four-port lines of the ci tier were run without coverage: 56 pass and `cross_bank_link` fails in both four-port builds (listed), and `random_chain` seeds 2 and 3 of the full tier pass. `make test` itself, with its coverage builds and the model self-check, has not run on this RTL | `make test` |
 | Coverage of the four-port runs, merged | 99.3% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | no full-size line was run on the landed RTL. On the merged RTL that still carried the granule return buffer `target_lanes` 1 and 2, `target_copy`, `lane_clash`, `target_host_share` 1 and `target_host_share_ports` 1 passed, and `wgap`, `reset_traffic` 1 and 3, `cross_bank_link` and, through that buffer, `target_host_share` 2 and `target_host_share_ports` 2 failed | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
-| Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, and result links checked (seed 1 of both on the landed RTL) | `make test-opbuf` |
+| Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
 | Mutants | 30 rows of deliberate test bugs: 26 killed, M20 proved equivalent by eqy (25 s), M12 and M21 waived with their reasons, M43 and M44 survive (listed as known survivors; they were drawn this round and survived in that run) | `make mutants` |
@@ -188,9 +190,9 @@ netlists and timing models.
 | `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
-| `mpim_fetch_walker` (one of 32) | 24,545 | +184.2 | entry run flag to the tag claim (input to output), on the merged RTL with the granule return buffer, whose walker files are those that land | `make synth-mpim_fetch_walker` |
+| `mpim_fetch_walker` (one of 32) | 25,452 | +248.5 | entry run flag to the tag claim (input to output), with source B links | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change and the split of the walker's read side | `make synth-mpim_fetch` |
-| `mpim_opbuf_bank` (one of 32) | 60,892 | -0.3 | link request into the slot map's valid bits (input to register) | `make synth-mpim_opbuf_bank` |
+| `mpim_opbuf_bank` (one of 32) | 64,609 | +131.4 | a B reader's beat mapping (lane read key) to a writeback read ready (input to output) | `make synth-mpim_opbuf_bank` |
 | `mpim_opbuf` | 2,726,348 | -430.2 | lane result-write request through a bank to a lane read ready (input to output), before the conflict-free lane access | `make synth-mpim_opbuf` |
 | `mpim_lanes_fma` (one of 32) | 44,220 | +334.8 | operand B into the first stage of the low-half datapath | `make synth-mpim_lanes_fma` |
 | `mpim_lanes` | 2,008,539 | +104.6 | a slice's opcode into the ALU sum, before the conflict-free lane access | `make synth-mpim_lanes` |
@@ -208,19 +210,25 @@ tests are also listed in `dv/tests/known_issues.txt`.
 
 - Forwarding is not complete. `doc/interface.rst` links source A and
   source B of a lane operation and a COPY source to an older command's
-  whole-sector result in any bank, but the RTL links only source A and a
-  COPY source, and only when the producer's result lies in the reader's
-  bank. Other sources wait until the producer is data-complete and read
-  memory, which is correct but costs a vault round trip per dependent
-  command. The lanes end a B use by slot alone, so a flush could not tell
-  whether a linked B use was already given back. The link tests predict
-  the links of the specification, so `lane_link`, `random_chain`,
-  `cross_bank_link`, `shared_source`, `forward_hold`, `forward_link`,
-  `link_flush` and `reserve_links` fail on this RTL on read counts or on
-  a missing link, at four ports and at full size (listed), while their
-  images and records match. `link_b_error` and `link_use_limit` pass. The
-  single read of a slot named by both sources (AR9) is in the lanes but no
-  test reaches it before B links exist.
+  whole-sector result in any bank, but the RTL links only when the
+  producer's result lies in the reader's bank. Other sources wait until
+  the producer is data-complete and read memory, which is correct but
+  costs a vault round trip per dependent command. `cross_bank_link`
+  expects those links and fails on the read counts only (listed). Its
+  image and records match. `forward_link`, `lane_link` and the predictor
+  of `random_chain` still expect vault reads where the producer's result
+  lies in another bank, so they must change when cross-bank links are
+  built. There is no registered link network between walkers and other
+  banks, and the link cap does not count link uses (AR5), which matters
+  only once links reach other banks.
+- A linked source B congruent with source A modulo 8 KiB is issued to the
+  lanes as a split sector (review row LB1), which costs one issue cycle
+  per sector. A stream of such dependent operations therefore runs at
+  half the lane rate. No target covers dependent streams.
+- `reserve_links` builds the AR5 deadlock case as far as the ports allow
+  (at most 30 of the 32 slots of bank 0 can be linked with the "only
+  queued writer" rule) and passes on this RTL, which cannot link across
+  banks, so it does not yet exercise the cap on link uses per bank.
 - `link_b_error` passes on this RTL, because a reader that waits for the
   faulting producer is cancelled before it reads, exactly like one that
   linked, so the test cannot tell a link from a wait. `reserve_links`
@@ -292,8 +300,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (`make synth-mpim_opbuf`, `make synth-mpim_lanes`), so whether the
   -430.2 ps path is gone is not measured. The writeback read ready of the
   whole buffer failed by 185.9 ps in an earlier trial of registered lane
-  readies and is unchanged. One bank misses by 0.3 ps on the link
-  request into the slot map (`make synth-mpim_opbuf_bank`). The block runs
+  readies and is unchanged. One bank now meets timing with 131.4 ps
+  to spare (`make synth-mpim_opbuf_bank`), since the link check reads a
+  registered copy of the request. The block runs
   (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to the
   end.
 - In the four-port builds a command meets its own bank every four sectors,
