@@ -21,10 +21,7 @@ ELAB_SMALL := -GNumPorts=4 -GQueueDepth=4
 elab: $(addprefix elab-,$(BUILDS)) $(addprefix loops-,$(BUILDS))
 
 elab-%:
-	@mkdir -p $(BUILD_DIR)/elab
-	sed -e 's|$$(FILELIST)|rtl/mpim_$*.f|' -e 's|$$(TOP)|mpim_$*|g' -e 's|$$(PARAMS)||' \
-	  syn/elab.ys > $(BUILD_DIR)/elab/$*.ys
-	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -s $(BUILD_DIR)/elab/$*.ys
+	BUILD_DIR=$(BUILD_DIR) YOSYS=$(YOSYS) bash syn/elab.sh $*
 
 loops-%:
 	@mkdir -p $(BUILD_DIR)/elab

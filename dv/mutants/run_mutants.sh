@@ -93,7 +93,8 @@ run_one() {
         rm -rf "$tree"
         return
       fi
-      (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" $test > "$tree/out.txt" 2>&1)
+      (cd "$tree" && make --no-print-directory BUILD_DIR="$tree/build" VERILATOR="$UNIT_VERILATOR" $test \
+        > "$tree/out.txt" 2>&1)
       status=$?
       grep -q "Exiting due to\|%Error" "$tree/out.txt" "$tree"/build/unit/*/build*.log 2> /dev/null && status=255
       ;;
@@ -123,18 +124,20 @@ rows=$(grep -v '^#' "$table" | tail -n +2 | while IFS=$'\t' read -r id unit file
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done)
 
-# Every module that carries a top-level mutant is kept a class of its own and
-# the C++ files are not grouped, so that a copy recompiles little more than its
-# mutated module and takes the rest from the cache that the baseline filled.
-# The precompiled header is not used, because its file differs from copy to
-# copy and every file that includes it would miss the cache.
+# Every module that carries a mutant is kept a class of its own and the C++
+# files are not grouped, so that a copy recompiles little more than its mutated
+# module and takes the rest from the cache that the baseline filled. The
+# precompiled header is not used, because its file differs from copy to copy
+# and every file that includes it would miss the cache. Unit testbenches get
+# the same options through VERILATOR.
 {
   echo '`verilator_config'
-  awk -F'\t' '$7 ~ /^top:/ { print $3 }' <<<"$rows" | sort -u | while read -r file; do
+  awk -F'\t' '$7 !~ /^eqy:/ { print $3 }' <<<"$rows" | sort -u | while read -r file; do
     echo "no_inline -module \"$(basename "$file" .sv)\""
   done
 } > "$work/separate.vlt"
 export BUILD_OPTS="--output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= $work/separate.vlt"
+export UNIT_VERILATOR="verilator $BUILD_OPTS"
 
 # A unit row's target must pass on the unchanged tree, or its row decides
 # nothing. These baselines run beside that of the top-level tests.
@@ -143,8 +146,8 @@ unit_tests=$(cut -f7 <<<"$rows" | grep -vE '^(top|eqy):' | sort -u)
 if [ -n "$unit_tests" ]; then
   copy_tree "$work/unit_base"
   while read -r test; do
-    if (cd "$work/unit_base" && make --no-print-directory BUILD_DIR="$work/unit_base/build" $test \
-      > "$work/unit_base/out.txt" 2>&1); then
+    if (cd "$work/unit_base" && make --no-print-directory BUILD_DIR="$work/unit_base/build" \
+      VERILATOR="$UNIT_VERILATOR" $test > "$work/unit_base/out.txt" 2>&1); then
       echo "PASS $test"
     else
       echo "FAIL $test"
