@@ -36,8 +36,7 @@ if [ -z "$sets" ]; then
   exit 1
 fi
 
-# only the parameters of a module header can be set from outside; the rest
-# are local and follow from them
+# only header parameters can be set from outside, and the local ones follow
 {
   while read -r module assignments; do
     header=$(awk -v name="$module" '
