@@ -447,7 +447,9 @@ vault's first beat. The plan was amended (links to any bank for A and B,
 lanes that place their own buffer accesses, a return buffer in 64-B
 granules, the latency counted as what the block adds), and the amendment
 went to one reviewer with the requirements and the plan, who found AR5 to
-AR9.
+AR9. Two choices of the built return buffer are not in the plan and have
+not had that review: read bursts of different IDs interleave on the host R
+channel, and reads of one ID are issued in arrival order.
 
 .. list-table::
    :header-rows: 1
@@ -466,8 +468,8 @@ AR9.
    * - AR6
      - A 16 KiB host read needs 256 granules, and reserving the whole read at accept never succeeds with fewer, so the host AR channel hangs. At eight ports the 64-B budget had no margin.
      - high (hang)
-     - Granules are taken per sector piece, in arrival order, when the piece is issued, and the default is 256 granules. Not built: a return buffer of this kind was built and taken out again, because with 256-B host reads under engine load at full size it returned beats of one ID out of order (known issues). The return buffer keeps 32 slots of 256 B.
-     - ``host_long_read`` (four 4 KiB reads under engine load pass on the slot buffer), ``target_host_share`` seed 1 and ``reset_traffic`` at full size (listed).
+     - Granules are taken per sector piece, in arrival order, when the piece is issued, and the default is 256 granules. The AR is shown to the vault only once the piece holds its granules. Read bursts of different IDs interleave on the host R channel, because a burst waiting for granules could otherwise wait behind one waiting for the channel.
+     - ``host_long_read``, ``target_host_share`` seeds 1 and 2, ``reset_traffic`` (32 reads on every port).
    * - AR7
      - Registered lane grants: ADD C1 with A on port 0, then ADD C2 with A on port 26. Slice 0's C2 sector 0 and slice 6's C1 sector 58 meet on bank 26. The refusal reaches slice 0 after it has issued sectors 1 and 2, so a replay reorders operands.
      - high
@@ -476,7 +478,7 @@ AR9.
    * - AR8
      - Under full load the block holds RREADY low for three cycles on an engine beat ahead of a host beat. The earlier definition counted only cycles in which a beat of the host read itself waited, so the block's own back-pressure was booked as vault latency.
      - medium
-     - The added latency is the host AR handshake to vault ARVALID, plus every cycle in which the port holds RREADY low while the vault presents RVALID before the last beat the host beat needs is presented, plus the cycles from that beat's first RVALID to host RVALID.
+     - The added latency is the host AR handshake to vault ARVALID, plus every cycle in which the port holds RREADY low while the vault presents RVALID before the last beat the host beat needs is presented, plus the cycles from that beat's first RVALID to host RVALID. Reads behind a descriptor still in the write path wait only when they meet its destination.
      - ``host_latency_phases``, ``target_host_latency`` and ``first_read_latency``, which print each term for every read. The target is still missed under load (known issues).
    * - AR9
      - FADD D = X + Y, then FMUL E = D × D. Both sources of every E sector link to one slot, so beat k of A and of B is the same word of one single-port sub-bank, and no beat-to-sub-bank mapping separates them.

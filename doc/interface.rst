@@ -27,18 +27,19 @@ integer-and-move ``mpim_intmove``: no floating-point hardware; FP opcodes
                  complete with status UNSUPPORTED
 ================ ===================================================
 
-==================== ================ =========================================
-Parameter            Default          Meaning
-==================== ================ =========================================
-``NumPorts``         32               vault ports, a power of two from 4 to 32
-``QueueDepth``       32               command queue entries, a power of two
-``SlotsPerBank``     32               operand buffer sectors per bank
-``EngineReadTags``   15               reset value of ENGINE_READ_TAGS
-``SlotReserve``      6                slots per bank kept for the oldest command
-``HostReturnSlots``  32               256-byte host read return slots
-``ApertureBase``     0xFF_FFFF_F000   command aperture, 4 KiB aligned
-``FpEnable``         1                0 in the integer-and-move build
-==================== ================ =========================================
+====================== ================ =========================================
+Parameter              Default          Meaning
+====================== ================ =========================================
+``NumPorts``           32               vault ports, a power of two from 4 to 32
+``QueueDepth``         32               command queue entries, a power of two
+``SlotsPerBank``       32               operand buffer sectors per bank
+``EngineReadTags``     15               reset value of ENGINE_READ_TAGS
+``SlotReserve``        6                slots per bank kept for the oldest command
+``HostReturnGranules`` 256              64-byte granules of the host read return
+                                        buffer, a power of two
+``ApertureBase``       0xFF_FFFF_F000   command aperture, 4 KiB aligned
+``FpEnable``           1                0 in the integer-and-move build
+====================== ================ =========================================
 
 Ports
 -----
@@ -106,17 +107,21 @@ either of its two vault beats carried an error.
 The host port accepts at most one AW and one AR per cycle. It accepts an
 AW only together with the first W beat of that burst. Responses of one AXI
 ID are returned in the order in which the bursts were accepted. Responses
-of different IDs can come back in any order. The beats of one read burst
-are returned contiguously, without beats of other bursts between them.
+of different IDs can come back in any order, and the beats of read bursts
+with different IDs can interleave.
 
-A pass-through read holds one 256-byte return slot per sector piece from
-its acceptance until its last host beat leaves, and the block has
-``HostReturnSlots`` of them (32 by default). Reads of ``S`` bytes within one
-sector therefore reach at most ``HostReturnSlots * S / (L + 4)`` bytes per
-cycle at a vault latency of ``L`` cycles, capped by the host port's 64 bytes
-per cycle. At the default this is 19.7 bytes per cycle for 64-byte reads
-and the full 64 for 256-byte reads at ``L = 100``, and 8.1 and 32.3 bytes
-per cycle at ``L = 250``.
+Read data returns through a buffer of ``HostReturnGranules`` granules of
+64 bytes (256 granules, 16 KiB, by default). A sector piece of ``S`` bytes
+holds ``S / 64`` granules from the cycle in which it is offered to its
+vault port until its last host beat leaves. Pieces take their granules in
+the order in which they are issued, so a read longer than the buffer
+streams through it. At most 128 read bursts are in flight. Reads of
+``S`` bytes within one sector therefore reach at most
+``min(64 * HostReturnGranules, 128 * S) / (L + 4)`` bytes per cycle at a
+vault latency of ``L`` cycles, capped by the host port's 64 bytes per
+cycle. At the default this is the full 64 bytes per cycle for 64-byte and
+256-byte reads at ``L = 100``, and 32.3 and 64 bytes per cycle at
+``L = 250``.
 
 Command aperture
 ----------------
@@ -628,13 +633,15 @@ READY output is low. Transactions outstanding when reset is asserted, such
 as 32 reads on every vault port, are abandoned by both sides, and the AXI
 and APB peers are reset together with the block. After reset every queue,
 tag and slot is free, the registers hold their reset values, and the block
-accepts a transfer in the first cycle after ``rst_ni`` rises. At the default
-sizes a vault port holds at most 30 engine reads, because a bank grants
-younger commands 26 slots and the oldest command needs at most four on
-one port, and host reads hold at most ``HostReturnSlots`` pieces over all
-ports. Thirty-two reads on every port at once therefore need
-ENGINE_READ_TAGS at 32 and either ``HostReturnSlots`` of at least 64 or
-fewer ports.
+accepts a transfer in the first cycle after ``rst_ni`` rises. Every AXI
+READY output rises at the first clock edge after ``rst_ni`` rises, which is
+the earliest edge at which AXI lets a peer drive its first VALID.
+
+At the default sizes a vault port holds at most 30 engine reads, because a
+bank grants younger commands 26 slots and the oldest command needs at most
+four on one port. Thirty-two reads on every port at once therefore need
+ENGINE_READ_TAGS at 32 and two host pieces on every port, which is 64
+pieces and fits the default return buffer for pieces of up to 256 bytes.
 
 Registers
 ---------

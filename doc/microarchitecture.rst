@@ -500,13 +500,23 @@ outstanding. Host reads take their tags from a free list of 32. The
 engine's own limit is ENGINE_READ_TAGS, which the fetch enforces. Host
 reads win AR, except that the engine wins the next contested grant after
 the host passed it, which gives the engine at least half of the grants.
+AR arbitration, the outstanding count and the host read tags are in
+``mpim_vault_port_ar``, and both host tag free lists are instances of
+``mpim_vault_port_tags``.
 
 Engine read data reaches the fetch through a two-entry skid buffer and is
 taken with ``fetch_vp_r_ready``. RREADY falls for an engine beat only
 while that skid buffer is full. Host read data is not buffered in the
 port. A host beat passes straight to the host port with the piece ID
-looked up from its tag, and RREADY for it is the host port's ready for the
-port, which comes from a flop.
+looked up from its tag and its beat number within the piece, counted per
+tag, and RREADY for it is the host port's ready for the port, which comes
+from a flop.
+
+RREADY, BREADY, ARVALID and the readies toward the host port and the
+sequencer are held low during reset by flops that reset low (the skid
+buffer's room flop, the outstanding-count room flop and one open flop per
+port), never by ``rst_ni`` in logic. They rise at the first clock edge
+after reset.
 
 Host write pieces pass a one-entry register slice before AW arbitration,
 so the host port sees a registered ready. AW and W are registered. A grant
@@ -521,12 +531,12 @@ Host port
 ---------
 
 The host port is built from a read path (``mpim_host_read``), a write path
-(``mpim_host_write``, with its data buffer ``mpim_host_write_buffer``, its
-hold entries ``mpim_host_write_hold``, its W streamer
-``mpim_host_write_stream`` and its response merge ``mpim_host_write_rsp``),
-the return buffer (``mpim_host_rbuf``, with its skid buffers and return
-RAMs in ``mpim_host_rbuf_store``) and the hazard filter
-(``mpim_host_hazard``).
+(``mpim_host_write``, with its accept stage and data buffer in
+``mpim_host_write_accept`` and ``mpim_host_write_buffer``, its hold entries
+``mpim_host_write_hold``, its W streamer ``mpim_host_write_stream`` and its
+response merge ``mpim_host_write_rsp``), the return buffer
+(``mpim_host_rbuf``, with its skid buffers and return RAMs in
+``mpim_host_rbuf_store``) and the hazard filter (``mpim_host_hazard``).
 
 Each read and pass-through write enters its ordering table at its
 handshake and records its range as a 4 KiB page with a first and a last
@@ -541,7 +551,13 @@ no hazard shows AR at the vault port two cycles after its handshake, and
 the vault port grants it in that cycle when a host read tag is free.
 
 A read with a wait moves to a four-entry hold table and returns to issue
-when its waits clear, so later reads that overlap nothing pass it. A write
+when its waits clear, so later reads that overlap nothing pass it. When
+the table is full, a read that must wait takes the place of a held read
+that is released in the same cycle. Reads of one ID issue in arrival
+order, so a later read of the ID of a held read also waits in the table,
+until every older read of its ID has issued all its pieces. A later read
+could otherwise fill the return buffer with data that cannot leave before
+the held read's data, which would then find no room. A write
 is accepted with its first W beat and its data goes to an eight-beat
 buffer. A write without a wait issues its sector pieces from the write
 issue stage in address order. A write with a wait is walked there one
@@ -561,9 +577,14 @@ waiting writes, as the read hold table holds four reads, or the owed
 sectors of a 1 KiB write. Each entry is one sector of flops, so the bound
 is set by area. Later host accesses still compare against the whole range
 of a waiting write, so an access that meets only an already written piece
-waits for the whole write. A read that
-follows a descriptor still in the write path waits until that descriptor
-has been handed to the sequencer or refused.
+waits for the whole write.
+
+The write accept stage keeps the destination range of every descriptor
+from its acceptance until it has been handed to the sequencer or refused
+(at most three). A read that follows such a descriptor waits in its accept
+stage for the hand-off only when its range meets one of those
+destinations, and otherwise leaves the accept stage at once, because its
+hazard check then has nothing to find in the new command.
 
 The host port keeps the command ranges of every descriptor it hands over
 at the entry given by its own count of handed descriptors, so a command
@@ -574,24 +595,38 @@ against every operand, a host read against the destination), and
 ``host_seq_wait[e]`` is the OR of the matches that are still pending, so
 it falls when those accesses complete.
 
-A read reserves one 256-byte return slot per piece in arrival order as it
-leaves the accept stage, and the piece ID is the slot's index. Host data
-from each vault port enters a two-entry skid buffer, whose ready to the
-vault port is high while its second entry is empty and comes from a flop.
-The return buffer is four single-port RAMs of 64 rows. Each RAM takes one
-skid head per cycle, chosen round-robin, and writes it one cycle after the
-choice. A head leaves its skid buffer when its write is granted or when it
-is sent to the host as the upper half of a cut-through beat, so a port
-waits only on a bank conflict and still moves one beat per cycle.
+The return buffer is a ring of 64-byte granules, one per host beat. A
+piece takes its granules at the ring head in the cycle in which it is
+loaded into the issue stage, when the next one to four granules there are
+free, and its AR is offered only once it holds them. The piece ID is its
+first granule. Because a read issues all its pieces before the next read
+enters the issue stage, the granules of one burst are consecutive, and its
+host beat ``k`` is granule ``k`` after its first. A granule is freed when
+its host beat leaves. The head never passes a granule that is still held,
+so the space in use runs from the oldest held granule to the head.
 
-A burst whose first beat arrives while the return target is idle takes the
+Host data from each vault port enters a two-entry skid buffer, whose ready
+to the vault port is high while its second entry is empty and comes from a
+flop. A beat's granule is its piece ID plus half its beat number. The
+buffer is eight single-port RAMs of ``HostReturnGranules / 4`` rows,
+addressed by the granule's low two bits and the half of the beat, so one
+host beat is one row of two RAMs. Each RAM takes one skid head per cycle,
+chosen round-robin, and writes it one cycle after the choice. A head leaves
+its skid buffer when its write is granted or when it is sent to the host as
+the upper half of a cut-through beat, so a port waits only on a bank
+conflict and still moves one beat per cycle.
+
+A burst whose first beat arrives while the return target waits takes the
 target and cuts through. Its first host beat leaves one cycle after the
 vault port takes its second vault beat, and an idle read with no hazard
 gains exactly four cycles. Other reads are written to the return RAM and
-leave about five cycles after their second beat. A burst that has started
-holds host R until its last beat, so a read behind it waits for that
-burst's remaining vault beats. A write piece is buffered whole before its
-AW is offered, so its W beats leave without a gap.
+leave about five cycles after their second beat. A target that has none of
+its next granule gives way to a burst whose next beat is in the buffer, or
+to one whose first beat arrives, and keeps its place in the burst table.
+Bursts of different IDs therefore interleave, and a burst waiting for ring
+space never holds up the bursts whose granules it waits for. A write piece
+is buffered whole before its AW is offered, so its W beats leave without a
+gap.
 
 =========================================== ======
 Phase of a read with no hazard               Cycles

@@ -10,11 +10,14 @@ rtl/mpim_host_rbuf_store.sv
 rtl/mpim_host_rbuf.sv
 rtl/mpim_host_read.sv
 rtl/mpim_host_write_buffer.sv
+rtl/mpim_host_write_accept.sv
 rtl/mpim_host_write_hold.sv
 rtl/mpim_host_write_stream.sv
 rtl/mpim_host_write_rsp.sv
 rtl/mpim_host_write.sv
 rtl/mpim_host_port.sv
+rtl/mpim_vault_port_tags.sv
+rtl/mpim_vault_port_ar.sv
 rtl/mpim_vault_port.sv
 rtl/mpim_seq_accept.sv
 rtl/mpim_seq_record.sv

@@ -6,7 +6,7 @@ module mpim_full
   parameter int unsigned SlotsPerBank = DefSlotsPerBank,
   parameter int unsigned EngineReadTags = DefEngineReadTags,
   parameter int unsigned SlotReserve = DefSlotReserve,
-  parameter int unsigned HostReturnSlots = DefHostReturnSlots,
+  parameter int unsigned HostReturnGranules = DefHostReturnGranules,
   parameter logic [AddrW-1:0] ApertureBase = DefApertureBase
 ) (
   input  logic clk_i,
@@ -94,7 +94,7 @@ module mpim_full
     .SlotsPerBank(SlotsPerBank),
     .EngineReadTags(EngineReadTags),
     .SlotReserve(SlotReserve),
-    .HostReturnSlots(HostReturnSlots),
+    .HostReturnGranules(HostReturnGranules),
     .ApertureBase(ApertureBase),
     .FpEnable(1'b1)
   ) u_top (

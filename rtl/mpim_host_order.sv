@@ -12,19 +12,30 @@ module mpim_host_order
   output logic [   IdxW-1:0] free_idx_o,
   input  logic               alloc_i,
   input  logic [HostIdW-1:0] alloc_id_i,
+  input  logic               alloc_issued_i,
+
+  // every piece of an entry issued
+  input logic            issued_i,
+  input logic [IdxW-1:0] issued_idx_i,
 
   // release of a finished entry
   input logic            release_i,
   input logic [IdxW-1:0] release_idx_i,
 
-  // entry state
+  // entry state, the entries that become the oldest of their id in this cycle, and
+  // the entries whose older entries of the same id are all issued
   output logic [Entries-1:0]              head_o,
-  output logic [Entries-1:0][HostIdW-1:0] id_o
+  output logic [Entries-1:0][HostIdW-1:0] id_o,
+  output logic [Entries-1:0]              promote_o,
+  output logic [Entries-1:0]              issue_ready_o
 );
 
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] tail_q;
   logic [Entries-1:0] wait_q;
+  logic [Entries-1:0] issued_q;
+  logic [Entries-1:0] issue_wait_q;
+  logic [Entries-1:0] issue_wait_d;
   logic [Entries-1:0][HostIdW-1:0] id_q;
   logic [Entries-1:0][IdxW-1:0] prev_q;
   logic [Entries-1:0] tail_match;
@@ -60,26 +71,51 @@ module mpim_host_order
     end
   end
 
+  // issue order within an id, so that a read never takes return space ahead of an
+  // older read of its id that is still held
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      issue_wait_d[entry] = issue_wait_q[entry] && !(issued_i && (prev_q[entry] == issued_idx_i));
+    end
+  end
+
+  assign issue_ready_o = valid_q & ~issue_wait_d;
+
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      promote_o[entry] = release_i && wait_q[entry] && (prev_q[entry] == release_idx_i);
+    end
+  end
+
   // entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      tail_q  <= '0;
-      wait_q  <= '0;
+      tail_q <= '0;
+      wait_q <= '0;
+      issued_q <= '0;
+      issue_wait_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (alloc_i && (free_idx_o == IdxW'(entry))) begin
           valid_q[entry] <= 1'b1;
-          tail_q[entry]  <= 1'b1;
-          wait_q[entry]  <= link_valid;
+          tail_q[entry] <= 1'b1;
+          wait_q[entry] <= link_valid;
+          issued_q[entry] <= alloc_issued_i;
+          issue_wait_q[entry] <= link_valid && !issued_q[link_idx] &&
+              !(issued_i && (issued_idx_i == link_idx));
         end else begin
+          issue_wait_q[entry] <= issue_wait_d[entry];
+          if (issued_i && (issued_idx_i == IdxW'(entry))) begin
+            issued_q[entry] <= 1'b1;
+          end
           if (release_i && (release_idx_i == IdxW'(entry))) begin
             valid_q[entry] <= 1'b0;
           end
           if (alloc_i && tail_match[entry]) begin
             tail_q[entry] <= 1'b0;
           end
-          if (release_i && wait_q[entry] && (prev_q[entry] == release_idx_i)) begin
+          if (promote_o[entry]) begin
             wait_q[entry] <= 1'b0;
           end
         end

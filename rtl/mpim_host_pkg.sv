@@ -14,6 +14,12 @@ package mpim_host_pkg;
     logic [HostStrbW-1:0] strb;
   } host_wbeat_t;
 
+  typedef enum logic [1:0] {
+    WriteKindPass  = 2'd0,
+    WriteKindDesc  = 2'd1,
+    WriteKindError = 2'd2
+  } write_kind_e;
+
   // incr, full width, aligned, inside one 4 KiB page
   function automatic logic burst_legal(logic [11:0] offset, logic [7:0] len, logic [2:0] size,
                                        logic [1:0] burst);

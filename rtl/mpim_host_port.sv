@@ -4,8 +4,8 @@ module mpim_host_port
 #(
   parameter int unsigned NumPorts = DefNumPorts,
   parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
-  parameter int unsigned ReturnSlots = 32,
-  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned ReturnGranules = DefHostReturnGranules,
+  parameter int unsigned ReadBursts = 128,
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned WriteBufferBeats = 8,
   parameter int unsigned QueueDepth = DefQueueDepth,
@@ -65,18 +65,17 @@ module mpim_host_port
   output logic                       host_regs_hold_event_o,
   output logic      [QueueDepth-1:0] host_seq_wait_o
 );
-  localparam int unsigned SlotW = $clog2(ReturnSlots);
+  localparam int unsigned GranW = $clog2(ReturnGranules);
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned WriteIdxW = $clog2(WriteBursts);
   localparam int unsigned ReadIdxW = $clog2(ReadBursts);
-  localparam int unsigned MaxPieces = 4096 / SectorBytes;
   localparam int unsigned EventCountW = 3;
 
-  // piece ids carry a return slot or a write entry, and a 4 KiB read must fit the return buffer
-  if ((ReturnSlots > (1 << HostPieceW)) || (WriteBursts > (1 << HostPieceW)) ||
-      (ReturnSlots < MaxPieces) || ((ReturnSlots & (ReturnSlots - 1)) != 0) ||
+  // piece ids carry a return granule or a write entry
+  if ((ReturnGranules > (1 << HostPieceW)) || (WriteBursts > (1 << HostPieceW)) ||
+      (ReturnGranules < 8) || ((ReturnGranules & (ReturnGranules - 1)) != 0) ||
       (ReadBursts < 2) || (WriteBursts < 2) || (HoldEntries < 2)) begin : g_bad_sizes
-    $error("unsupported ReturnSlots, ReadBursts, WriteBursts or HoldEntries");
+    $error("unsupported ReturnGranules, ReadBursts, WriteBursts or HoldEntries");
   end
 
   // hazard filter state
@@ -89,6 +88,9 @@ module mpim_host_port
   logic [QueueDepth-1:0] desc_entry_mask;
   logic desc_accept;
   logic desc_resolve;
+  logic [3:0] desc_pending_valid;
+  sector_addr_t [3:0] desc_pending_first;
+  sector_addr_t [3:0] desc_pending_last;
   logic [ReadBursts-1:0] desc_reads;
   logic [WriteBursts-1:0] desc_writes;
 
@@ -108,16 +110,15 @@ module mpim_host_port
   logic [WriteBursts-1:0] read_check_writes;
   logic [QueueDepth-1:0] racc_wait_dst;
   logic [WriteBursts-1:0] racc_wait_write;
-  logic racc_pop_pass;
-  logic [ReturnSlots-1:0] slot_free;
-  logic [SlotW:0] slot_avail;
-  logic [SlotW:0] read_pieces;
+  logic [GranW-1:0] ring_head;
+  logic [3:0] ring_room;
+  logic ring_reserve;
+  logic [2:0] ring_reserve_count;
+  logic [ReadBursts-1:0] read_issue_ready;
   logic read_issue;
-  logic [SlotW-1:0] read_issue_slot;
-  logic [PortW-1:0] read_issue_port;
-  logic [1:0] read_issue_beats_m1;
+  logic [GranW-1:0] read_issue_gran;
   logic read_issue_first;
-  logic [SlotW-1:0] read_issue_prev_slot;
+  logic read_issue_last;
   logic [ReadIdxW-1:0] read_issue_burst;
   logic read_hold_new;
   logic read_held;
@@ -149,7 +150,7 @@ module mpim_host_port
   mpim_host_read #(
     .NumPorts(NumPorts),
     .ApertureBase(ApertureBase),
-    .ReturnSlots(ReturnSlots),
+    .ReturnGranules(ReturnGranules),
     .ReadBursts(ReadBursts),
     .WriteBursts(WriteBursts),
     .QueueDepth(QueueDepth),
@@ -168,6 +169,9 @@ module mpim_host_port
     .accept_last_o(read_accept_last),
     .desc_accept_i(desc_accept),
     .desc_resolve_i(desc_resolve),
+    .desc_pending_valid_i(desc_pending_valid),
+    .desc_pending_first_i(desc_pending_first),
+    .desc_pending_last_i(desc_pending_last),
     .desc_entry_mask_i(desc_entry_mask),
     .write_new_i(write_accept ? (WriteBursts'(1) << write_accept_idx) : '0),
     .cmd_occupied_i(cmd_occupied),
@@ -180,16 +184,15 @@ module mpim_host_port
     .check_writes_o(read_check_writes),
     .wait_dst_i(racc_wait_dst),
     .wait_write_i(racc_wait_write),
-    .pop_pass_o(racc_pop_pass),
-    .slot_free_i(slot_free),
-    .slot_avail_i(slot_avail),
-    .reserve_count_o(read_pieces),
+    .ring_head_i(ring_head),
+    .ring_room_i(ring_room),
+    .reserve_o(ring_reserve),
+    .reserve_count_o(ring_reserve_count),
+    .issue_ready_i(read_issue_ready),
     .issue_o(read_issue),
-    .issue_slot_o(read_issue_slot),
-    .issue_port_o(read_issue_port),
-    .issue_beats_m1_o(read_issue_beats_m1),
+    .issue_gran_o(read_issue_gran),
     .issue_first_o(read_issue_first),
-    .issue_prev_slot_o(read_issue_prev_slot),
+    .issue_last_o(read_issue_last),
     .issue_burst_o(read_issue_burst),
     .host_vp_ar_valid_o(host_vp_ar_valid_o),
     .host_vp_ar_o(host_vp_ar_o),
@@ -201,30 +204,28 @@ module mpim_host_port
   // read return
   mpim_host_rbuf #(
     .NumPorts(NumPorts),
-    .Slots(ReturnSlots),
+    .Granules(ReturnGranules),
     .Bursts(ReadBursts)
   ) u_rbuf (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .slot_free_o(slot_free),
-    .slot_avail_o(slot_avail),
-    .reserve_i(racc_pop_pass),
-    .reserve_count_i(read_pieces),
+    .ring_head_o(ring_head),
+    .ring_room_o(ring_room),
+    .reserve_i(ring_reserve),
+    .reserve_count_i(ring_reserve_count),
     .issue_i(read_issue),
-    .issue_slot_i(read_issue_slot),
-    .issue_port_i(read_issue_port),
-    .issue_beats_m1_i(read_issue_beats_m1),
-    .issue_link_i(!read_issue_first),
-    .issue_prev_slot_i(read_issue_prev_slot),
+    .issue_gran_i(read_issue_gran),
+    .issue_first_i(read_issue_first),
+    .issue_last_i(read_issue_last),
+    .issue_burst_i(read_issue_burst),
     .burst_free_o(read_burst_free),
     .burst_alloc_idx_o(read_burst_idx),
     .burst_alloc_i(read_accept),
     .burst_id_i(host_ar_i.id),
     .burst_err_i(!read_accept_pass),
     .burst_beats_m1_i(host_ar_i.len),
-    .burst_start_i(read_issue && read_issue_first),
-    .burst_start_idx_i(read_issue_burst),
-    .burst_start_slot_i(read_issue_slot),
+    .burst_addr_i(host_ar_i.addr[PortW+7:6]),
+    .issue_ready_o(read_issue_ready),
     .burst_release_o(read_release),
     .burst_release_idx_o(read_release_idx),
     .vp_host_r_valid_i(vp_host_r_valid_i),
@@ -259,6 +260,9 @@ module mpim_host_port
     .seq_host_desc_ready_i(seq_host_desc_ready_i),
     .desc_accept_o(desc_accept),
     .desc_resolve_o(desc_resolve),
+    .desc_pending_valid_o(desc_pending_valid),
+    .desc_pending_first_o(desc_pending_first),
+    .desc_pending_last_o(desc_pending_last),
     .desc_reads_o(desc_reads),
     .desc_writes_o(desc_writes),
     .accept_o(write_accept),

@@ -4,13 +4,13 @@ module mpim_host_read
 #(
   parameter int unsigned NumPorts = DefNumPorts,
   parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
-  parameter int unsigned ReturnSlots = 32,
+  parameter int unsigned ReturnGranules = DefHostReturnGranules,
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned HoldEntries = 4,
   localparam int unsigned PortW = $clog2(NumPorts),
-  localparam int unsigned SlotW = $clog2(ReturnSlots),
+  localparam int unsigned GranW = $clog2(ReturnGranules),
   localparam int unsigned ReadIdxW = $clog2(ReadBursts),
   localparam int unsigned AheadW = 2
 ) (
@@ -33,6 +33,9 @@ module mpim_host_read
   // ordering against descriptors and writes accepted around it
   input logic                   desc_accept_i,
   input logic                   desc_resolve_i,
+  input logic         [3:0]     desc_pending_valid_i,
+  input sector_addr_t [3:0]     desc_pending_first_i,
+  input sector_addr_t [3:0]     desc_pending_last_i,
   input logic [ QueueDepth-1:0] desc_entry_mask_i,
   input logic [WriteBursts-1:0] write_new_i,
   input logic [ QueueDepth-1:0] cmd_occupied_i,
@@ -47,19 +50,18 @@ module mpim_host_read
   output logic [ WriteBursts-1:0] check_writes_o,
   input  logic [  QueueDepth-1:0] wait_dst_i,
   input  logic [ WriteBursts-1:0] wait_write_i,
-  output logic                    pop_pass_o,
 
-  // return slots
-  input  logic [ReturnSlots-1:0] slot_free_i,
-  input  logic [      SlotW:0] slot_avail_i,
-  output logic [      SlotW:0] reserve_count_o,
-  output logic                 issue_o,
-  output logic [  SlotW-1:0] issue_slot_o,
-  output logic [  PortW-1:0] issue_port_o,
-  output logic [        1:0] issue_beats_m1_o,
-  output logic               issue_first_o,
-  output logic [  SlotW-1:0] issue_prev_slot_o,
-  output logic [ReadIdxW-1:0] issue_burst_o,
+  // return space, taken per piece at the ring head, and the issue order within an id
+  input  logic [     GranW-1:0] ring_head_i,
+  input  logic [           3:0] ring_room_i,
+  output logic                  reserve_o,
+  output logic [           2:0] reserve_count_o,
+  input  logic [ReadBursts-1:0] issue_ready_i,
+  output logic                  issue_o,
+  output logic [     GranW-1:0] issue_gran_o,
+  output logic                  issue_first_o,
+  output logic                  issue_last_o,
+  output logic [  ReadIdxW-1:0] issue_burst_o,
 
   // sector pieces to the vault ports
   output logic       [NumPorts-1:0] host_vp_ar_valid_o,
@@ -74,7 +76,7 @@ module mpim_host_read
   localparam int unsigned HoldIdxW = $clog2(HoldEntries);
   localparam int unsigned ReadMaskW = QueueDepth + WriteBursts;
 
-  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [GranW-1:0] gran_t;
   typedef logic [ReadIdxW-1:0] read_idx_t;
   typedef logic [AheadW-1:0] ahead_t;
 
@@ -86,18 +88,20 @@ module mpim_host_read
     logic [3:0] last;
   } read_accept_t;
 
-  function automatic slot_t lowest_slot(logic [ReturnSlots-1:0] free);
-    slot_t slot;
-    slot = '0;
-    for (int idx = ReturnSlots - 1; idx >= 0; idx--) begin
-      if (free[idx]) begin
-        slot = SlotW'(idx);
+  // the granules of a piece are free at the ring head
+  function automatic logic ring_fits(logic [3:0] room, logic [2:0] count);
+    logic fits;
+    fits = 1'b1;
+    for (int granule = 0; granule < 4; granule++) begin
+      if ((3'(granule) < count) && !room[granule]) begin
+        fits = 1'b0;
       end
     end
-    return slot;
+    return fits;
   endfunction
 
   // read accept
+  logic ar_open_q;
   logic ar_legal;
   logic ar_pass;
   logic ar_take;
@@ -112,7 +116,8 @@ module mpim_host_read
   ahead_t racc_ahead;
   logic racc_pop;
   logic racc_pop_pass;
-  logic [SlotW:0] racc_pieces;
+  logic racc_issue_ok;
+  logic racc_desc_overlap;
   /* verilator lint_off UNUSED */
   // the accept stage is sized by its own ready
   logic [1:0] racc_count;
@@ -122,11 +127,11 @@ module mpim_host_read
   logic rhaz_valid_q;
   logic rhaz_blocked_q;
   logic rhaz_fresh_q;
+  logic rhaz_reserved_q;
   beat_addr_t rhaz_addr_q;
   beats_t rhaz_left_q;
   read_idx_t rhaz_burst_q;
-  slot_t rhaz_slot_q;
-  slot_t rhaz_prev_q;
+  gran_t rhaz_gran_q;
   logic rhaz_first_q;
   logic [QueueDepth-1:0] rhaz_wait_dst_q;
   logic [WriteBursts-1:0] rhaz_wait_write_q;
@@ -138,8 +143,11 @@ module mpim_host_read
   logic rhaz_done;
   logic rhaz_free;
   logic rhaz_to_hold;
-  logic [ReturnSlots-1:0] slot_claimed;
-  slot_t slot_pick;
+  logic rhaz_stay;
+  logic rhaz_valid_d;
+  logic rhaz_blocked_d;
+  logic [2:0] rhaz_beats_d;
+  logic rhaz_reserve;
 
   // read hold table
   logic [HoldEntries-1:0] hold_valid_q;
@@ -147,12 +155,15 @@ module mpim_host_read
   beat_addr_t [HoldEntries-1:0] hold_addr_q;
   beats_t [HoldEntries-1:0] hold_left_q;
   read_idx_t [HoldEntries-1:0] hold_burst_q;
+  read_idx_t [HoldEntries-1:0] hold_burst_d;
   logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_q;
   logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q;
   logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_d;
   logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_d;
   logic hold_free_any;
   logic [HoldIdxW-1:0] hold_free_idx;
+  logic hold_ready_any;
+  logic [HoldIdxW-1:0] hold_park_idx;
   logic hold_release;
   logic [HoldIdxW-1:0] hold_release_idx;
 
@@ -160,8 +171,17 @@ module mpim_host_read
       host_ar_i.addr[11:0], host_ar_i.len, host_ar_i.size, host_ar_i.burst
   );
   assign ar_pass = ar_legal && (host_ar_i.addr[AddrW-1:12] != ApertureBase[AddrW-1:12]);
-  assign ar_take = rst_ni && host_ar_valid_i && ar_push_ready && burst_free_i;
-  assign host_ar_ready_o = rst_ni && ar_push_ready && burst_free_i;
+  assign ar_take = host_ar_valid_i && host_ar_ready_o;
+  assign host_ar_ready_o = ar_open_q && ar_push_ready && burst_free_i;
+
+  // arready is held low by a reset flop until the first clock edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_open_q <= 1'b0;
+    end else begin
+      ar_open_q <= 1'b1;
+    end
+  end
   assign accept_o = ar_take;
   assign accept_pass_o = ar_pass;
   assign accept_first_o = ar_push_data.first;
@@ -210,6 +230,19 @@ module mpim_host_read
     .count_o(racc_count)
   );
 
+  // a read behind descriptors still in the write path waits for their hand-off only when it
+  // meets one of their destinations, so that a read that meets nothing gains no cycle here
+  always_comb begin
+    racc_desc_overlap = 1'b0;
+    for (int desc = 0; desc < 4; desc++) begin
+      if (desc_pending_valid_i[desc] &&
+          ({racc.ax.addr[AddrW-1:12], racc.first} <= desc_pending_last_i[desc]) &&
+          (desc_pending_first_i[desc] <= {racc.ax.addr[AddrW-1:12], racc.last})) begin
+        racc_desc_overlap = 1'b1;
+      end
+    end
+  end
+
   // hazard check of the head
   assign check_page_o = page_t'(racc.ax.addr[AddrW-1:12]);
   assign check_first_o = racc.first;
@@ -217,27 +250,23 @@ module mpim_host_read
   assign check_cmds_o = racc_mask[ReadMaskW-1:WriteBursts];
   assign check_writes_o = racc_mask[WriteBursts-1:0];
 
-  // return space for every piece is reserved here, in arrival order, so that a
-  // held read never waits for slots taken by later reads
-  assign racc_pieces = (SlotW + 1)'((7'(racc.ax.addr[7:6]) + 7'(racc.ax.len[5:0])) >> 2) + 1'b1;
-  assign racc_pop_pass = racc_valid && racc.pass && (racc_ahead == '0) && rhaz_free &&
-      !hold_release && (slot_avail_i >= racc_pieces);
+  assign racc_pop_pass = racc_valid && racc.pass && ((racc_ahead == '0) || !racc_desc_overlap) &&
+      rhaz_free && !hold_release;
   assign racc_pop = racc_pop_pass || (racc_valid && !racc.pass);
-  assign pop_pass_o = racc_pop_pass;
-  assign reserve_count_o = racc_pieces;
+  assign racc_issue_ok = issue_ready_i[racc.burst];
 
-  // read issue, a blocked read moves to the hold table
+  // read issue, a blocked read moves to the hold table, or takes the place of a
+  // held read that leaves in the same cycle
   assign rhaz_beats = piece_beats(rhaz_addr_q[1:0], rhaz_left_q);
   assign rhaz_port = rhaz_addr_q[2+:PortW];
-  assign rhaz_fire = rhaz_valid_q && !rhaz_blocked_q && vp_host_ar_ready_i[rhaz_port];
+  assign rhaz_fire = rhaz_valid_q && !rhaz_blocked_q && rhaz_reserved_q &&
+      vp_host_ar_ready_i[rhaz_port];
   assign rhaz_done = rhaz_fire && (rhaz_left_q == BeatsW'(rhaz_beats));
-  assign rhaz_to_hold = rhaz_valid_q && rhaz_blocked_q && hold_free_any;
+  assign rhaz_to_hold = rhaz_valid_q && rhaz_blocked_q && (hold_free_any || hold_ready_any);
   assign rhaz_free = !rhaz_valid_q || rhaz_done || rhaz_to_hold;
-  assign hold_release = rhaz_free && (hold_valid_q & hold_ready_q) != '0;
-
-  // the slot of the next piece is picked one cycle ahead so that ar stays stable
-  assign slot_claimed = rhaz_fire ? (ReturnSlots'(1) << rhaz_slot_q) : '0;
-  assign slot_pick = lowest_slot(slot_free_i & ~slot_claimed);
+  assign hold_release = rhaz_free && hold_ready_any;
+  assign hold_park_idx = hold_free_any ? hold_free_idx : hold_release_idx;
+  assign rhaz_stay = rhaz_valid_q && !rhaz_fire && !rhaz_to_hold;
 
   always_comb begin
     if (racc_pop_pass) begin
@@ -252,23 +281,44 @@ module mpim_host_read
     end
   end
 
+  // return space of the piece that is on show next, taken in the cycle it loads
+  // when the ring has room, so that a read with no hazard shows ar without delay
+  always_comb begin
+    rhaz_valid_d = racc_pop_pass || hold_release || rhaz_stay || (rhaz_fire && !rhaz_done);
+    rhaz_blocked_d = (rhaz_wait_dst_d != '0) || (rhaz_wait_write_d != '0);
+    if (racc_pop_pass) begin
+      rhaz_beats_d = piece_beats(racc.ax.addr[7:6], BeatsW'(racc.ax.len[5:0]) + 1'b1);
+      rhaz_blocked_d = rhaz_blocked_d || !racc_issue_ok;
+    end else if (hold_release) begin
+      rhaz_beats_d = piece_beats(hold_addr_q[hold_release_idx][1:0], hold_left_q[hold_release_idx]);
+    end else if (rhaz_fire) begin
+      rhaz_beats_d = piece_beats(2'd0, rhaz_left_q - BeatsW'(rhaz_beats));
+    end else begin
+      rhaz_beats_d = rhaz_beats;
+      rhaz_blocked_d = rhaz_blocked_d || !issue_ready_i[rhaz_burst_q];
+    end
+    rhaz_reserve = rhaz_valid_d && !rhaz_blocked_d && !(rhaz_stay && rhaz_reserved_q) &&
+        ring_fits(ring_room_i, rhaz_beats_d);
+  end
+
+  assign reserve_o = rhaz_reserve;
+  assign reserve_count_o = rhaz_beats_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rhaz_valid_q <= 1'b0;
       rhaz_blocked_q <= 1'b0;
       rhaz_fresh_q <= 1'b0;
+      rhaz_reserved_q <= 1'b0;
       rhaz_wait_dst_q <= '0;
       rhaz_wait_write_q <= '0;
     end else begin
-      if (racc_pop_pass || hold_release) begin
-        rhaz_valid_q <= 1'b1;
-      end else if (rhaz_done || rhaz_to_hold) begin
-        rhaz_valid_q <= 1'b0;
-      end
+      rhaz_valid_q <= rhaz_valid_d;
       rhaz_fresh_q <= racc_pop_pass;
+      rhaz_reserved_q <= rhaz_reserve || (rhaz_stay && rhaz_reserved_q);
       rhaz_wait_dst_q <= rhaz_wait_dst_d;
       rhaz_wait_write_q <= rhaz_wait_write_d;
-      rhaz_blocked_q <= (rhaz_wait_dst_d != '0) || (rhaz_wait_write_d != '0);
+      rhaz_blocked_q <= rhaz_blocked_d;
     end
   end
 
@@ -277,28 +327,28 @@ module mpim_host_read
       rhaz_addr_q  <= racc.ax.addr[AddrW-1:6];
       rhaz_left_q  <= BeatsW'(racc.ax.len[5:0]) + 1'b1;
       rhaz_burst_q <= racc.burst;
-      rhaz_slot_q  <= slot_pick;
       rhaz_first_q <= 1'b1;
     end else if (hold_release) begin
       rhaz_addr_q  <= hold_addr_q[hold_release_idx];
       rhaz_left_q  <= hold_left_q[hold_release_idx];
       rhaz_burst_q <= hold_burst_q[hold_release_idx];
-      rhaz_slot_q  <= slot_pick;
       rhaz_first_q <= 1'b1;
     end else if (rhaz_fire) begin
       rhaz_addr_q  <= next_sector(rhaz_addr_q[BeatAddrW-1:2]);
       rhaz_left_q  <= rhaz_left_q - BeatsW'(rhaz_beats);
-      rhaz_slot_q  <= slot_pick;
-      rhaz_prev_q  <= rhaz_slot_q;
       rhaz_first_q <= 1'b0;
+    end
+    if (rhaz_reserve) begin
+      rhaz_gran_q <= ring_head_i;
     end
   end
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      host_vp_ar_valid_o[port] = rhaz_valid_q && !rhaz_blocked_q && (rhaz_port == PortW'(port));
+      host_vp_ar_valid_o[port] = rhaz_valid_q && !rhaz_blocked_q && rhaz_reserved_q &&
+          (rhaz_port == PortW'(port));
       host_vp_ar_o[port] = '{
-          piece: HostPieceW'(rhaz_slot_q),
+          piece: HostPieceW'(rhaz_gran_q),
           addr: {rhaz_addr_q, 6'd0},
           len: {rhaz_beats[1:0] - 2'd1, 1'b1}
       };
@@ -309,6 +359,7 @@ module mpim_host_read
   always_comb begin
     hold_free_any = 1'b0;
     hold_free_idx = '0;
+    hold_ready_any = 1'b0;
     hold_release_idx = '0;
     for (int entry = HoldEntries - 1; entry >= 0; entry--) begin
       if (!hold_valid_q[entry]) begin
@@ -316,11 +367,12 @@ module mpim_host_read
         hold_free_idx = HoldIdxW'(entry);
       end
       if (hold_valid_q[entry] && hold_ready_q[entry]) begin
+        hold_ready_any = 1'b1;
         hold_release_idx = HoldIdxW'(entry);
       end
     end
     for (int entry = 0; entry < HoldEntries; entry++) begin
-      if (rhaz_to_hold && (hold_free_idx == HoldIdxW'(entry))) begin
+      if (rhaz_to_hold && (hold_park_idx == HoldIdxW'(entry))) begin
         hold_wait_dst_d[entry]   = rhaz_wait_dst_q & cmd_dst_live_i;
         hold_wait_write_d[entry] = rhaz_wait_write_q & write_active_i;
       end else begin
@@ -340,8 +392,9 @@ module mpim_host_read
       hold_wait_dst_q   <= hold_wait_dst_d;
       hold_wait_write_q <= hold_wait_write_d;
       for (int entry = 0; entry < HoldEntries; entry++) begin
-        hold_ready_q[entry] <= (hold_wait_dst_d[entry] == '0) && (hold_wait_write_d[entry] == '0);
-        if (rhaz_to_hold && (hold_free_idx == HoldIdxW'(entry))) begin
+        hold_ready_q[entry] <= (hold_wait_dst_d[entry] == '0) && (hold_wait_write_d[entry] == '0) &&
+            issue_ready_i[hold_burst_d[entry]];
+        if (rhaz_to_hold && (hold_park_idx == HoldIdxW'(entry))) begin
           hold_valid_q[entry] <= 1'b1;
         end else if (hold_release && (hold_release_idx == HoldIdxW'(entry))) begin
           hold_valid_q[entry] <= 1'b0;
@@ -352,23 +405,37 @@ module mpim_host_read
 
   always_ff @(posedge clk_i) begin
     if (rhaz_to_hold) begin
-      hold_addr_q[hold_free_idx]  <= rhaz_addr_q;
-      hold_left_q[hold_free_idx]  <= rhaz_left_q;
-      hold_burst_q[hold_free_idx] <= rhaz_burst_q;
+      hold_addr_q[hold_park_idx] <= rhaz_addr_q;
+      hold_left_q[hold_park_idx] <= rhaz_left_q;
     end
   end
 
-  // return slot of each piece
+  // burst of each entry, kept with the reset so that the ready above never reads an unknown index
+  always_comb begin
+    hold_burst_d = hold_burst_q;
+    if (rhaz_to_hold) begin
+      hold_burst_d[hold_park_idx] = rhaz_burst_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_burst_q <= '0;
+    end else begin
+      hold_burst_q <= hold_burst_d;
+    end
+  end
+
+  // granules of each piece
   assign issue_o = rhaz_fire;
-  assign issue_slot_o = rhaz_slot_q;
-  assign issue_port_o = rhaz_port;
-  assign issue_beats_m1_o = rhaz_beats[1:0] - 2'd1;
+  assign issue_gran_o = rhaz_gran_q;
   assign issue_first_o = rhaz_first_q;
-  assign issue_prev_slot_o = rhaz_prev_q;
+  assign issue_last_o = rhaz_done;
   assign issue_burst_o = rhaz_burst_q;
 
   // activity
-  assign hold_new_o = rhaz_valid_q && rhaz_fresh_q && rhaz_blocked_q;
+  assign hold_new_o = rhaz_valid_q && rhaz_fresh_q &&
+      ((rhaz_wait_dst_q != '0) || (rhaz_wait_write_q != '0));
   assign held_o = (rhaz_valid_q && rhaz_blocked_q) || (hold_valid_q != '0);
 
 endmodule

@@ -34,6 +34,9 @@ module mpim_host_write
   output logic        desc_resolve_o,
   output logic [ ReadBursts-1:0] desc_reads_o,
   output logic [WriteBursts-1:0] desc_writes_o,
+  output logic         [3:0]     desc_pending_valid_o,
+  output sector_addr_t [3:0]     desc_pending_first_o,
+  output sector_addr_t [3:0]     desc_pending_last_o,
 
   // accepted pass-through write, for the host ranges
   output logic                 accept_o,
@@ -76,49 +79,25 @@ module mpim_host_write
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned WriteMaskW = ReadBursts + WriteBursts;
   localparam int unsigned WriteBufCountW = $clog2(WriteBufferBeats + 1);
-  localparam int unsigned AheadW = 2;
   localparam int unsigned HoldIdxW = (HoldPieces > 1) ? $clog2(HoldPieces) : 1;
   localparam int unsigned HoldBeatW = $clog2(HoldPieceBeats);
 
   typedef logic [WriteIdxW-1:0] write_idx_t;
-  typedef logic [AheadW-1:0] ahead_t;
-
-  typedef enum logic [1:0] {
-    KindPass  = 2'd0,
-    KindDesc  = 2'd1,
-    KindError = 2'd2
-  } kind_e;
-
-  typedef struct packed {
-    host_ax_t ax;
-    kind_e kind;
-    write_idx_t entry;
-    logic [3:0] first;
-    logic [3:0] last;
-    logic [DescW-1:0] data;
-  } write_accept_t;
 
   // write accept, the first w beat comes with its aw
-  kind_e aw_kind;
-  logic aw_legal;
   logic aw_take;
-  logic w_take;
-  logic wacc_push_ready;
-  write_accept_t wacc_push_data;
+  write_kind_e aw_kind;
   logic wacc_valid;
-  write_accept_t wacc;
+  write_kind_e wacc_kind;
+  write_idx_t wacc_entry;
+  beat_addr_t wacc_addr;
+  logic [5:0] wacc_len;
+  logic [3:0] wacc_first;
+  logic [3:0] wacc_last;
+  logic [DescW-1:0] wacc_data;
   logic [WriteMaskW-1:0] wacc_mask;
-  /* verilator lint_off UNUSED */
-  // writes are checked in order with descriptors, so they need no count
-  ahead_t wacc_ahead;
-  /* verilator lint_on UNUSED */
   logic wacc_pop;
   logic desc_resolve;
-  logic wroute_active_q;
-  logic wroute_discard_q;
-  write_idx_t wroute_entry_q;
-  logic wbuf_push;
-  logic wbuf_ready;
   logic wdone_set;
   write_idx_t wdone_entry;
 
@@ -131,7 +110,7 @@ module mpim_host_write
   logic whaz_valid_q;
   logic whaz_blocked_q;
   logic whaz_fresh_q;
-  kind_e whaz_kind_q;
+  write_kind_e whaz_kind_q;
   write_idx_t whaz_entry_q;
   logic [QueueDepth-1:0] whaz_wait_dst_q;
   logic [QueueDepth-1:0] whaz_wait_src_q;
@@ -211,95 +190,53 @@ module mpim_host_write
   logic [PortW-1:0] aw_port;
   logic [1:0] aw_beats_m1;
   host_wbeat_t wbuf_head;
-  /* verilator lint_off UNUSED */
-  // fill of the accept stage, which its ready already covers
-  logic [1:0] wacc_count;
-  /* verilator lint_on UNUSED */
+  logic [3:0] accept_first;
+  logic [3:0] accept_last;
 
-  // write accept
-  assign aw_legal = burst_legal(
-      host_aw_i.addr[11:0], host_aw_i.len, host_aw_i.size, host_aw_i.burst
-  );
-
-  always_comb begin
-    if (host_aw_i.addr[AddrW-1:12] == ApertureBase[AddrW-1:12]) begin
-      aw_kind = (aw_legal && (host_aw_i.len == '0) && (&host_w_i.strb)) ? KindDesc : KindError;
-    end else begin
-      aw_kind = aw_legal ? KindPass : KindError;
-    end
-  end
-
-  assign aw_take = rst_ni && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
-      wacc_push_ready && write_free && ((aw_kind != KindPass) || wbuf_ready);
-  assign host_aw_ready_o = aw_take;
-  assign host_w_ready_o = rst_ni && (wroute_active_q ? (wroute_discard_q || wbuf_ready) : aw_take);
-  assign w_take = host_w_valid_i && host_w_ready_o;
-  assign wbuf_push = w_take && (wroute_active_q ? !wroute_discard_q : (aw_kind == KindPass));
-  assign wdone_set = w_take && host_w_i.last;
-  assign wdone_entry = wroute_active_q ? wroute_entry_q : write_alloc_idx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wroute_active_q <= 1'b0;
-    end else if (w_take) begin
-      wroute_active_q <= !host_w_i.last;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_take) begin
-      wroute_discard_q <= (aw_kind != KindPass);
-      wroute_entry_q   <= write_alloc_idx;
-    end
-  end
-
-  assign wacc_push_data = '{
-          ax: host_aw_i,
-          kind: aw_kind,
-          entry: write_alloc_idx,
-          first: host_aw_i.addr[11:8],
-          last: last_sector(host_aw_i.addr[11:6], host_aw_i.len[5:0]),
-          data: host_w_i.data
-      };
-
-  // the host accesses ahead of a write are those in flight when it is accepted
-  mpim_host_accept #(
-    .data_t(write_accept_t),
-    .MaskW (WriteMaskW),
-    .AheadW(AheadW)
-  ) u_write_accept (
+  // write accept and data buffer
+  mpim_host_write_accept #(
+    .ApertureBase(ApertureBase),
+    .ReadBursts(ReadBursts),
+    .WriteBursts(WriteBursts),
+    .WriteBufferBeats(WriteBufferBeats)
+  ) u_accept (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .push_valid_i(aw_take),
-    .push_data_i(wacc_push_data),
-    .push_mask_i({read_active_i, write_active_i}),
-    .push_ahead_i('0),
-    .push_ready_o(wacc_push_ready),
-    .pop_valid_o(wacc_valid),
-    .pop_data_o(wacc),
-    .pop_mask_o(wacc_mask),
-    .pop_ahead_o(wacc_ahead),
-    .pop_ready_i(wacc_pop),
-    .mask_clear_i({~read_active_i, ~write_active_i}),
-    .ahead_mask_set_i('0),
-    .ahead_dec_i(1'b0),
-    .count_o(wacc_count)
-  );
-
-  // write data buffer
-  mpim_host_write_buffer #(
-    .Beats(WriteBufferBeats)
-  ) u_wbuf (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .push_i(wbuf_push),
-    .push_beat_i('{data: host_w_i.data, strb: host_w_i.strb}),
-    .ready_o(wbuf_ready),
-    .head_valid_o(wbuf_valid),
-    .head_o(wbuf_head),
-    .pop_low_i(wbuf_low_pop),
-    .pop_high_i(wbuf_high_pop),
-    .low_count_o(wbuf_low_count)
+    .host_aw_i(host_aw_i),
+    .host_aw_valid_i(host_aw_valid_i),
+    .host_aw_ready_o(host_aw_ready_o),
+    .host_w_i(host_w_i),
+    .host_w_valid_i(host_w_valid_i),
+    .host_w_ready_o(host_w_ready_o),
+    .write_free_i(write_free),
+    .write_alloc_idx_i(write_alloc_idx),
+    .take_o(aw_take),
+    .take_kind_o(aw_kind),
+    .take_first_o(accept_first),
+    .take_last_o(accept_last),
+    .wdone_o(wdone_set),
+    .wdone_idx_o(wdone_entry),
+    .read_active_i(read_active_i),
+    .write_active_i(write_active_i),
+    .desc_resolve_i(desc_resolve),
+    .pending_valid_o(desc_pending_valid_o),
+    .pending_first_o(desc_pending_first_o),
+    .pending_last_o(desc_pending_last_o),
+    .head_valid_o(wacc_valid),
+    .head_kind_o(wacc_kind),
+    .head_entry_o(wacc_entry),
+    .head_addr_o(wacc_addr),
+    .head_len_o(wacc_len),
+    .head_first_o(wacc_first),
+    .head_last_o(wacc_last),
+    .head_data_o(wacc_data),
+    .head_mask_o(wacc_mask),
+    .head_pop_i(wacc_pop),
+    .wbuf_valid_o(wbuf_valid),
+    .wbuf_head_o(wbuf_head),
+    .wbuf_low_count_o(wbuf_low_count),
+    .wbuf_pop_low_i(wbuf_low_pop),
+    .wbuf_pop_high_i(wbuf_high_pop)
   );
 
   // a write is checked one cycle after a descriptor ahead of it, once that command's range is
@@ -312,20 +249,20 @@ module mpim_host_write
 
   // aw waits until the piece's data is buffered so that its w beats leave without a gap
   assign whaz_offer = whaz_valid_q && (!whaz_blocked_q || (piece_valid_q && !piece_blocked_q)) &&
-      (whaz_kind_q == KindPass) &&
+      (whaz_kind_q == WriteKindPass) &&
       !parking_q && !aw_pick_hold && stream_takes_aw &&
       (wbuf_low_count >= WriteBufCountW'(whaz_beats)) &&
       !write_pending[whaz_entry_q][whaz_port];
   assign whaz_fire = whaz_offer && vp_host_aw_ready_i[whaz_port];
   assign whaz_issued = whaz_valid_q &&
-      ((whaz_kind_q != KindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
+      ((whaz_kind_q != WriteKindPass) || (whaz_fire && (whaz_left_q == BeatsW'(whaz_beats))));
   assign whaz_done = whaz_issued || (park_done && park_last_q);
   assign whaz_walked = whaz_issued || (park && park_last);
 
   // a waiting write is walked piece by piece. Its sector is compared where the accept head
   // would be, against only what the whole write waits for, and the result is used a cycle
   // later, so a piece is never taken on the compare of the piece before it.
-  assign piece_mode = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == KindPass);
+  assign piece_mode = whaz_valid_q && whaz_blocked_q && (whaz_kind_q == WriteKindPass);
   assign piece_wait_dst = wait_dst_i & whaz_wait_dst_d;
   assign piece_wait_src = wait_src_i & whaz_wait_src_d;
   assign piece_wait_read = wait_read_i & whaz_wait_read_d;
@@ -433,7 +370,7 @@ module mpim_host_write
   // waits of the write, and the accesses ahead of a descriptor
   always_comb begin
     if (wacc_pop) begin
-      if (wacc.kind == KindPass) begin
+      if (wacc_kind == WriteKindPass) begin
         whaz_wait_dst_d   = wait_dst_i;
         whaz_wait_src_d   = wait_src_i;
         whaz_wait_read_d  = wait_read_i;
@@ -467,7 +404,7 @@ module mpim_host_write
       if (wacc_pop || whaz_done) begin
         whaz_valid_q <= wacc_pop;
       end
-      whaz_fresh_q <= wacc_pop && (wacc.kind == KindPass);
+      whaz_fresh_q <= wacc_pop && (wacc_kind == WriteKindPass);
       whaz_wait_dst_q <= whaz_wait_dst_d;
       whaz_wait_src_q <= whaz_wait_src_d;
       whaz_wait_read_q <= whaz_wait_read_d;
@@ -486,11 +423,11 @@ module mpim_host_write
 
   always_ff @(posedge clk_i) begin
     if (wacc_pop) begin
-      whaz_kind_q  <= wacc.kind;
-      whaz_entry_q <= wacc.entry;
-      whaz_addr_q  <= wacc.ax.addr[AddrW-1:6];
-      whaz_left_q  <= BeatsW'(wacc.ax.len[5:0]) + 1'b1;
-      whaz_desc_q  <= wacc.data;
+      whaz_kind_q  <= wacc_kind;
+      whaz_entry_q <= wacc_entry;
+      whaz_addr_q  <= wacc_addr;
+      whaz_left_q  <= BeatsW'(wacc_len) + 1'b1;
+      whaz_desc_q  <= wacc_data;
     end else if (whaz_fire || park) begin
       whaz_addr_q <= next_sector(whaz_addr_q[BeatAddrW-1:2]);
       whaz_left_q <= whaz_left_q - BeatsW'(whaz_beats);
@@ -509,9 +446,10 @@ module mpim_host_write
   end
 
   // descriptors, dropped when the queue has no room
-  assign host_seq_desc_valid_o = whaz_valid_q && (whaz_kind_q == KindDesc) && seq_host_desc_ready_i;
+  assign host_seq_desc_valid_o = whaz_valid_q && (whaz_kind_q == WriteKindDesc) &&
+      seq_host_desc_ready_i;
   assign host_seq_desc_o = descriptor_t'(whaz_desc_q);
-  assign desc_refused = whaz_valid_q && (whaz_kind_q == KindDesc) && !seq_host_desc_ready_i;
+  assign desc_refused = whaz_valid_q && (whaz_kind_q == WriteKindDesc) && !seq_host_desc_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -571,7 +509,7 @@ module mpim_host_write
     .aw_idx_i(aw_entry),
     .aw_port_i(aw_port),
     .walked_i(whaz_walked),
-    .error_i((whaz_valid_q && (whaz_kind_q == KindError)) || desc_refused),
+    .error_i((whaz_valid_q && (whaz_kind_q == WriteKindError)) || desc_refused),
     .issue_idx_i(whaz_entry_q),
     .owed_i(hold_owed),
     .pending_o(write_pending),
@@ -584,20 +522,20 @@ module mpim_host_write
   );
 
   // ranges and checks
-  assign accept_o = aw_take && (aw_kind == KindPass);
+  assign accept_o = aw_take && (aw_kind == WriteKindPass);
   assign accept_idx_o = write_alloc_idx;
-  assign accept_first_o = wacc_push_data.first;
-  assign accept_last_o = wacc_push_data.last;
+  assign accept_first_o = accept_first;
+  assign accept_last_o = accept_last;
   assign check_page_o = piece_mode ? page_t'(whaz_addr_q[BeatAddrW-1:6]) :
-      page_t'(wacc.ax.addr[AddrW-1:12]);
-  assign check_first_o = piece_mode ? whaz_addr_q[5:2] : wacc.first;
-  assign check_last_o = piece_mode ? whaz_addr_q[5:2] : wacc.last;
+      page_t'(wacc_addr[BeatAddrW-1:6]);
+  assign check_first_o = piece_mode ? whaz_addr_q[5:2] : wacc_first;
+  assign check_last_o = piece_mode ? whaz_addr_q[5:2] : wacc_last;
   assign check_reads_o = piece_mode ? whaz_wait_read_q : wacc_mask[WriteMaskW-1:WriteBursts];
   assign check_writes_o = piece_mode ? whaz_wait_write_q : wacc_mask[WriteBursts-1:0];
 
   // descriptor ordering
-  assign desc_accept_o = aw_take && (aw_kind == KindDesc);
-  assign desc_resolve = whaz_valid_q && (whaz_kind_q == KindDesc);
+  assign desc_accept_o = aw_take && (aw_kind == WriteKindDesc);
+  assign desc_resolve = whaz_valid_q && (whaz_kind_q == WriteKindDesc);
   assign desc_resolve_o = desc_resolve;
   assign desc_reads_o = whaz_reads_q & read_active_i;
   assign desc_writes_o = whaz_writes_q & write_active_i;

@@ -39,6 +39,11 @@ module mpim_host_write_rsp
 );
 
   logic [WriteBursts-1:0] write_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // writes keep no issue order of their own
+  logic [WriteBursts-1:0] write_promote;
+  logic [WriteBursts-1:0] write_issue_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WriteBursts-1:0][HostIdW-1:0] write_id;
   logic [WriteBursts-1:0] write_walked_q;
   logic [WriteBursts-1:0] write_sent;
@@ -68,10 +73,15 @@ module mpim_host_write_rsp
     .free_idx_o(alloc_idx_o),
     .alloc_i(alloc_i),
     .alloc_id_i(alloc_id_i),
+    .alloc_issued_i(1'b1),
+    .issued_i(1'b0),
+    .issued_idx_i('0),
     .release_i(b_load),
     .release_idx_i(b_idx),
     .head_o(write_head),
-    .id_o(write_id)
+    .id_o(write_id),
+    .promote_o(write_promote),
+    .issue_ready_o(write_issue_ready)
   );
 
   // a write is sent once it has left the issue stage and no hold entry owes a piece of it

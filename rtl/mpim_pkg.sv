@@ -43,7 +43,7 @@ package mpim_pkg;
   localparam int unsigned DefSlotsPerBank = 32;
   localparam int unsigned DefEngineReadTags = 15;
   localparam int unsigned DefSlotReserve = 6;
-  localparam int unsigned DefHostReturnSlots = 32;
+  localparam int unsigned DefHostReturnGranules = 256;
   localparam logic [AddrW-1:0] DefApertureBase = 40'hFF_FFFF_F000;
 
   localparam logic [31:0] BlockId = 32'h4D50_494D;
@@ -69,7 +69,7 @@ package mpim_pkg;
   localparam int unsigned SlotIdxW = 5;
   localparam int unsigned RoundW = 4;
   localparam int unsigned EngineTagW = 5;
-  localparam int unsigned HostPieceW = 6;
+  localparam int unsigned HostPieceW = 8;
   localparam int unsigned RecordTagW = 5;
   localparam int unsigned NumLaneSlices = BeatsPerSector;
   localparam int unsigned LookupLatency = 2;
@@ -297,6 +297,7 @@ package mpim_pkg;
 
   typedef struct packed {
     host_piece_t piece;
+    beat_idx_t beat;
     beat_data_t data;
     logic err;
     logic last;

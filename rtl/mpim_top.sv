@@ -6,7 +6,7 @@ module mpim_top
   parameter int unsigned SlotsPerBank = DefSlotsPerBank,
   parameter int unsigned EngineReadTags = DefEngineReadTags,
   parameter int unsigned SlotReserve = DefSlotReserve,
-  parameter int unsigned HostReturnSlots = DefHostReturnSlots,
+  parameter int unsigned HostReturnGranules = DefHostReturnGranules,
   parameter logic [AddrW-1:0] ApertureBase = DefApertureBase,
   parameter bit FpEnable = 1'b1
 ) (
@@ -252,7 +252,7 @@ module mpim_top
   mpim_host_port #(
     .NumPorts(NumPorts),
     .ApertureBase(ApertureBase),
-    .ReturnSlots(HostReturnSlots),
+    .ReturnGranules(HostReturnGranules),
     .QueueDepth(QueueDepth)
   ) u_host_port (
     .clk_i(clk_i),

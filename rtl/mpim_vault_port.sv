@@ -70,9 +70,6 @@ module mpim_vault_port
 );
 
   localparam int unsigned HostTagW = VaultIdW - 1;
-  localparam int unsigned HostReadTags = 1 << HostTagW;
-  localparam int unsigned ReadCountW = $clog2(VaultReadTags + 1);
-  localparam int unsigned HostWriteTags = 1 << HostTagW;
   localparam int unsigned RecordQueueDepth = 4;
   localparam int unsigned RecordsInFlight = 32;
   localparam int unsigned WriteOrderDepth = 2;
@@ -94,141 +91,65 @@ module mpim_vault_port
     beat_idx_t  len;
   } write_burst_t;
 
-  // lowest set bit as a tree of two-way choices, five levels deep
-  function automatic host_tag_t lowest_set(logic [HostWriteTags-1:0] vector);
-    logic [HostWriteTags-1:0] found;
-    host_tag_t index[HostWriteTags];
-    found = vector;
-    for (int node = 0; node < HostWriteTags; node++) begin
-      index[node] = '0;
-    end
-    for (int level = 0; level < HostTagW; level++) begin
-      for (int node = 0; node < (HostWriteTags >> (level + 1)); node++) begin
-        index[node] = found[2*node] ? index[2*node] : index[2*node+1] | HostTagW'(1 << level);
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return index[0];
-  endfunction
-
-  // ar arbitration
+  logic port_open_q;
   logic r_take;
-  logic ar_room_q;
-  logic [ReadCountW-1:0] reads_out_q;
-  logic [ReadCountW-1:0] reads_out_d;
-  logic ar_hold_q;
-  logic ar_hold_host_q;
-  logic ar_engine_turn_q;
-  logic ar_host_eligible;
-  logic ar_grant_host;
-  logic ar_valid;
-  logic ar_handshake;
-  logic ar_host_handshake;
-  logic ar_engine_handshake;
+  logic r_host_take;
+  host_tag_t r_host_tag;
+  host_piece_t r_host_piece;
+  beat_idx_t r_host_beat;
 
-  logic [HostReadTags-1:0] host_rtag_free_q;
-  logic [HostReadTags-1:0] host_rtag_free_d;
-  logic [HostReadTags-1:0] host_rtag_spare;
-  host_tag_t host_rtag_next_q;
-  logic host_rtag_next_valid_q;
-  logic host_rtag_next_en;
-  host_piece_t host_rpiece_q[HostReadTags];
-
-  // ar is a pass-through, so a request shown to the vault keeps its source and
-  // tag until it is taken. Readies and valids that do not come from a reset
-  // flop are gated with rst_ni so that no transfer is seen while it is low.
-  assign ar_host_eligible = host_vp_ar_valid_i && host_rtag_next_valid_q;
-  assign ar_grant_host = ar_hold_q ? ar_hold_host_q
-                                   : ar_host_eligible &&
-                                     !(fetch_vp_ar_valid_i && ar_engine_turn_q);
-  assign ar_valid = rst_ni && ar_room_q && (ar_grant_host ? ar_host_eligible : fetch_vp_ar_valid_i);
-  assign ar_handshake = ar_valid && vault_ar_ready_i;
-  assign ar_host_handshake = ar_handshake && ar_grant_host;
-  assign ar_engine_handshake = ar_handshake && !ar_grant_host;
-
-  assign vault_ar_valid_o = ar_valid;
-  assign vp_host_ar_ready_o = ar_host_handshake;
-  assign vp_fetch_ar_ready_o = ar_engine_handshake;
-
-  always_comb begin
-    vault_ar_o.size  = VaultAxiSize;
-    vault_ar_o.burst = AxiBurstIncr;
-    if (ar_grant_host) begin
-      vault_ar_o.id   = {VaultIdHost, host_rtag_next_q};
-      vault_ar_o.addr = host_vp_ar_i.addr;
-      vault_ar_o.len  = 8'(host_vp_ar_i.len);
-    end else begin
-      vault_ar_o.id   = {VaultIdEngine, fetch_vp_ar_i.tag};
-      vault_ar_o.addr = {fetch_vp_ar_i.sector, SectorOffW'(0)};
-      vault_ar_o.len  = 8'(BeatsPerSector - 1);
-    end
-  end
-
+  // readies that are not already held low by their own state flops are gated with this
+  // flop, which resets low and rises at the first clock edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_hold_q <= 1'b0;
-      ar_hold_host_q <= 1'b0;
+      port_open_q <= 1'b0;
     end else begin
-      ar_hold_q <= ar_valid && !vault_ar_ready_i;
-      ar_hold_host_q <= ar_grant_host;
+      port_open_q <= 1'b1;
     end
   end
 
-  // reads outstanding on the port, engine and host together. A request on show
-  // is never withdrawn, because the count only falls while it waits.
-  always_comb begin
-    reads_out_d = reads_out_q;
-    if (ar_handshake) begin
-      reads_out_d = reads_out_d + 1'b1;
-    end
-    if (r_take && vault_r_i.last) begin
-      reads_out_d = reads_out_d - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reads_out_q <= '0;
-      ar_room_q   <= 1'b1;
-    end else begin
-      reads_out_q <= reads_out_d;
-      ar_room_q   <= reads_out_d < ReadCountW'(VaultReadTags);
-    end
-  end
-
-  // the engine wins the next contested grant after the host passed it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_engine_turn_q <= 1'b0;
-    end else if (ar_engine_handshake) begin
-      ar_engine_turn_q <= 1'b0;
-    end else if (ar_host_handshake && fetch_vp_ar_valid_i) begin
-      ar_engine_turn_q <= 1'b1;
-    end
-  end
+  // ar arbitration and read tags
+  mpim_vault_port_ar u_ar (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .vault_ar_o(vault_ar_o),
+    .vault_ar_valid_o(vault_ar_valid_o),
+    .vault_ar_ready_i(vault_ar_ready_i),
+    .host_vp_ar_valid_i(host_vp_ar_valid_i),
+    .host_vp_ar_i(host_vp_ar_i),
+    .vp_host_ar_ready_o(vp_host_ar_ready_o),
+    .fetch_vp_ar_valid_i(fetch_vp_ar_valid_i),
+    .fetch_vp_ar_i(fetch_vp_ar_i),
+    .vp_fetch_ar_ready_o(vp_fetch_ar_ready_o),
+    .r_take_i(r_take),
+    .r_last_i(vault_r_i.last),
+    .r_host_take_i(r_host_take),
+    .r_host_tag_i(r_host_tag),
+    .r_host_piece_o(r_host_piece),
+    .r_host_beat_o(r_host_beat)
+  );
 
   // r routing
   logic r_host;
   logic fetch_r_skid_valid_q;
+  logic fetch_r_skid_valid_d;
+  logic fetch_r_room_q;
   engine_rdata_t fetch_r_skid_q;
   engine_rdata_t r_engine_beat;
   logic fetch_r_pop;
   logic r_engine_take;
-  logic r_host_take;
-  logic r_host_last;
-  host_tag_t r_host_tag;
   logic fetch_r_valid_q;
   engine_rdata_t fetch_r_q;
 
   assign r_host = vault_r_i.id[VaultIdW-1] == VaultIdHost;
   assign r_host_tag = vault_r_i.id[HostTagW-1:0];
-  assign vault_r_ready_o = rst_ni && (r_host ? host_vp_r_ready_i : !fetch_r_skid_valid_q);
+  assign vault_r_ready_o = r_host ? host_vp_r_ready_i : fetch_r_room_q;
   assign r_take = vault_r_valid_i && vault_r_ready_o;
   assign r_engine_take = r_take && !r_host;
   assign r_host_take = r_take && r_host;
-  assign r_host_last = r_host_take && vault_r_i.last;
 
-  // engine skid, rready falls for an engine beat only while the skid is full
+  // engine skid, rready falls for an engine beat only while the skid is full. The
+  // room flop resets low, so rready is low while reset is asserted.
   assign r_engine_beat = '{
           tag: vault_r_i.id[EngineTagW-1:0],
           data: vault_r_i.data,
@@ -237,17 +158,25 @@ module mpim_vault_port
       };
   assign fetch_r_pop = fetch_r_valid_q && fetch_vp_r_ready_i;
 
+  always_comb begin
+    if (!fetch_r_valid_q || fetch_r_pop) begin
+      fetch_r_skid_valid_d = fetch_r_skid_valid_q && r_engine_take;
+    end else begin
+      fetch_r_skid_valid_d = fetch_r_skid_valid_q || r_engine_take;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_r_valid_q <= 1'b0;
       fetch_r_skid_valid_q <= 1'b0;
+      fetch_r_room_q <= 1'b0;
     end else begin
       if (!fetch_r_valid_q || fetch_r_pop) begin
         fetch_r_valid_q <= fetch_r_skid_valid_q || r_engine_take;
-        fetch_r_skid_valid_q <= fetch_r_skid_valid_q && r_engine_take;
-      end else if (r_engine_take) begin
-        fetch_r_skid_valid_q <= 1'b1;
       end
+      fetch_r_skid_valid_q <= fetch_r_skid_valid_d;
+      fetch_r_room_q <= !fetch_r_skid_valid_d;
     end
   end
 
@@ -268,52 +197,14 @@ module mpim_vault_port
   assign vp_fetch_r_o = fetch_r_q;
 
   // host beats pass straight through, the host port buffers them behind a registered ready
-  assign vp_host_r_valid_o = rst_ni && vault_r_valid_i && r_host;
+  assign vp_host_r_valid_o = vault_r_valid_i && r_host;
 
   always_comb begin
-    vp_host_r_o.piece = host_rpiece_q[r_host_tag];
+    vp_host_r_o.piece = r_host_piece;
+    vp_host_r_o.beat  = r_host_beat;
     vp_host_r_o.data  = vault_r_i.data;
     vp_host_r_o.err   = vault_r_i.resp[1];
     vp_host_r_o.last  = vault_r_i.last;
-  end
-
-  // host read tags
-  always_comb begin
-    host_rtag_free_d = host_rtag_free_q;
-    if (ar_host_handshake) begin
-      host_rtag_free_d[host_rtag_next_q] = 1'b0;
-    end
-    if (r_host_last) begin
-      host_rtag_free_d[r_host_tag] = 1'b1;
-    end
-  end
-
-  // the next tag is taken from registered state only, so a tag freed in this
-  // cycle is offered from the next one
-  assign host_rtag_next_en = !(ar_valid && ar_grant_host && !vault_ar_ready_i);
-  assign host_rtag_spare   = host_rtag_free_q & ~(HostReadTags'(1) << host_rtag_next_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_rtag_free_q <= '1;
-      host_rtag_next_q <= '0;
-      host_rtag_next_valid_q <= 1'b1;
-    end else begin
-      host_rtag_free_q <= host_rtag_free_d;
-      if (ar_host_handshake) begin
-        host_rtag_next_q <= lowest_set(HostWriteTags'(host_rtag_spare));
-        host_rtag_next_valid_q <= host_rtag_spare != '0;
-      end else if (host_rtag_next_en) begin
-        host_rtag_next_q <= lowest_set(HostWriteTags'(host_rtag_free_q));
-        host_rtag_next_valid_q <= host_rtag_free_q != '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_host_handshake) begin
-      host_rpiece_q[host_rtag_next_q] <= host_vp_ar_i.piece;
-    end
   end
 
   // record queue
@@ -339,7 +230,7 @@ module mpim_vault_port
     .count_o(record_queue_count)
   );
 
-  assign vp_seq_rec_ready_o = rst_ni && record_push_ready;
+  assign vp_seq_rec_ready_o = port_open_q && record_push_ready;
 
   // host aw slice, so that the host port sees a registered ready
   logic host_aw_valid_q;
@@ -370,12 +261,8 @@ module mpim_vault_port
   record_tag_t record_tag_head;
   logic [$clog2(RecordsInFlight+1)-1:0] record_tag_count;
 
-  logic [HostWriteTags-1:0] host_wtag_free_q;
-  logic [HostWriteTags-1:0] host_wtag_free_d;
-  logic [HostWriteTags-1:0] host_wtag_spare;
-  host_tag_t host_wtag_next_q;
-  logic host_wtag_next_valid_q;
-  host_piece_t host_wpiece_q[HostWriteTags];
+  host_tag_t host_wtag_next;
+  logic host_wtag_next_valid;
 
   logic [SharePhaseW-1:0] share_phase_q;
   logic [BurstCountW-1:0] share_owed_q;
@@ -393,11 +280,11 @@ module mpim_vault_port
 
   // a burst is granted only once the previous one is on its last beat, so the
   // aw order never runs more than one burst ahead of w
-  assign aw_room = rst_ni && (!aw_valid_q || vault_aw_ready_i) &&
+  assign aw_room = (!aw_valid_q || vault_aw_ready_i) &&
                    (order_count == '0 ||
                     (order_count == 1 && w_beat_q == order_head.len));
 
-  assign aw_host_eligible = host_aw_valid_q && host_wtag_next_valid_q;
+  assign aw_host_eligible = host_aw_valid_q && host_wtag_next_valid;
   assign aw_record_eligible = record_head_valid && !record_in_order_q && record_tag_push_ready;
   assign aw_host_owed = share_owed_q > BurstCountW'(host_aw_q.len);
 
@@ -419,7 +306,7 @@ module mpim_vault_port
   end
 
   assign aw_grant = aw_grant_host || aw_grant_record || aw_grant_engine;
-  assign vp_host_aw_ready_o = rst_ni && !host_aw_valid_q;
+  assign vp_host_aw_ready_o = port_open_q && !host_aw_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,7 +349,7 @@ module mpim_vault_port
     if (aw_grant) begin
       aw_len_q <= aw_burst.len;
       if (aw_grant_host) begin
-        aw_id_q   <= {VaultIdHost, host_wtag_next_q};
+        aw_id_q   <= {VaultIdHost, host_wtag_next};
         aw_addr_q <= host_aw_q.addr;
       end else if (aw_grant_record) begin
         aw_id_q   <= VaultAwIdRecord;
@@ -613,9 +500,10 @@ module mpim_vault_port
   record_rsp_t record_done_q;
   logic host_b_valid_q;
   piece_wrsp_t host_b_q;
+  host_piece_t b_host_piece;
 
-  assign vault_b_ready_o = rst_ni;
-  assign b_take = vault_b_valid_i && rst_ni;
+  assign vault_b_ready_o = port_open_q;
+  assign b_take = vault_b_valid_i && port_open_q;
   assign b_engine = b_take && vault_b_i.id == VaultAwIdEngine;
   assign b_record = b_take && vault_b_i.id == VaultAwIdRecord;
   assign b_host = b_take && vault_b_i.id[VaultIdW-1] == VaultIdHost;
@@ -657,46 +545,25 @@ module mpim_vault_port
       record_done_q.err <= vault_b_i.resp[1];
     end
     if (b_host) begin
-      host_b_q.piece <= host_wpiece_q[b_host_tag];
+      host_b_q.piece <= b_host_piece;
       host_b_q.err   <= vault_b_i.resp[1];
     end
   end
 
   // host write tags
-  always_comb begin
-    host_wtag_free_d = host_wtag_free_q;
-    if (aw_grant_host) begin
-      host_wtag_free_d[host_wtag_next_q] = 1'b0;
-    end
-    if (b_host) begin
-      host_wtag_free_d[b_host_tag] = 1'b1;
-    end
-  end
-
-  assign host_wtag_spare = host_wtag_free_q & ~(HostWriteTags'(1) << host_wtag_next_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_wtag_free_q <= '1;
-      host_wtag_next_q <= '0;
-      host_wtag_next_valid_q <= 1'b1;
-    end else begin
-      host_wtag_free_q <= host_wtag_free_d;
-      if (aw_grant_host) begin
-        host_wtag_next_q <= lowest_set(host_wtag_spare);
-        host_wtag_next_valid_q <= host_wtag_spare != '0;
-      end else begin
-        host_wtag_next_q <= lowest_set(host_wtag_free_q);
-        host_wtag_next_valid_q <= host_wtag_free_q != '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_grant_host) begin
-      host_wpiece_q[host_wtag_next_q] <= host_aw_q.piece;
-    end
-  end
+  mpim_vault_port_tags u_host_write_tags (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .next_tag_o(host_wtag_next),
+    .next_valid_o(host_wtag_next_valid),
+    .keep_i(1'b0),
+    .take_i(aw_grant_host),
+    .take_piece_i(host_aw_q.piece),
+    .free_i(b_host),
+    .free_tag_i(b_host_tag),
+    .lookup_tag_i(b_host_tag),
+    .lookup_piece_o(b_host_piece)
+  );
 
   assign vp_wb_b_valid_o = wb_b_valid_q;
   assign vp_wb_b_err_o = wb_b_err_q;

@@ -409,6 +409,7 @@ module mpim_vault_port_formal
 
   always_comb begin
     host_arrive.piece = host_piece_q[r_id[VaultIdW-2:0]];
+    host_arrive.beat = id_beat_q[r_id];
     host_arrive.data = vault_r_i.data;
     host_arrive.err = vault_r_i.resp[1];
     host_arrive.last = vault_r_i.last;

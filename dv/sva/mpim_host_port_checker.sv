@@ -2,9 +2,9 @@ module mpim_host_port_checker
   import mpim_pkg::*;
 #(
   parameter int unsigned NumPorts = DefNumPorts,
-  parameter int unsigned ReturnSlots = 32,
+  parameter int unsigned ReturnGranules = DefHostReturnGranules,
   parameter int unsigned WriteBursts = 16,
-  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned ReadBursts = 128,
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned HoldEntries = 4,
   parameter int unsigned HoldPieces = 4,
@@ -55,6 +55,7 @@ module mpim_host_port_checker
 
   // hazard filter
   input logic                                            racc_pop_pass,
+  input logic                                            racc_issue_ok,
   input logic [         QueueDepth-1:0]                  racc_wait_dst,
   input logic [        WriteBursts-1:0]                  racc_wait_write,
   input logic                                            rhaz_valid_q,
@@ -170,13 +171,12 @@ module mpim_host_port_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) park && !park_last);
   cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_fire && whaz_blocked_q);
 
-  // an access that overlaps nothing is never held
+  // an access that overlaps nothing and has no older read of its id left to issue is never held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) |=>
+      racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) && racc_issue_ok |=>
       rhaz_valid_q && !rhaz_blocked_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rhaz_to_hold |-> (rhaz_wait_dst_q != '0) || (rhaz_wait_write_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rhaz_to_hold |-> rhaz_blocked_q);
 
   // a ready held read is released as soon as the issue stage is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -228,8 +228,18 @@ module mpim_host_port_checker
         ({1'b0, host_vp_aw_o[port].addr[7:5]} + {1'b0, host_vp_aw_o[port].len} < 4'd8));
   end
 
-  // return skids, the ready to a vault port falls only while its skid is full
+  // return skids, the ready to a vault port falls only while its skid is full, and
+  // rises at the first clock edge after reset
   logic [NumPorts-1:0][1:0] skid_count_q;
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,7 +260,7 @@ module mpim_host_port_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         skid_pop[port] |-> skid_head_valid_q[port]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        host_vp_r_ready_o[port] == (skid_count_q[port] != 2'd2));
+        open_q |-> host_vp_r_ready_o[port] == (skid_count_q[port] != 2'd2));
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         vp_host_r_valid_i[port] && !host_vp_r_ready_o[port]);
   end
@@ -260,7 +270,7 @@ module mpim_host_port_checker
   logic [NumPieces-1:0][BeatIdxW:0] read_beats_q;
   logic [NumPieces-1:0][BeatIdxW-1:0] read_len_q;
   logic [NumPieces-1:0][NumPorts-1:0] write_out_q;
-  int unsigned read_pieces;
+  int unsigned read_granules;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,29 +318,36 @@ module mpim_host_port_checker
     end
   end
 
-  // return buffer never overflows
+  // return buffer never overflows, a piece of n vault beats holds n / 2 granules
   always_comb begin
-    read_pieces = 0;
+    read_granules = 0;
     for (int piece = 0; piece < NumPieces; piece++) begin
-      read_pieces += int'(read_out_q[piece]);
+      if (read_out_q[piece]) begin
+        read_granules += (int'(read_len_q[piece]) + 1) / 2;
+      end
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pieces <= ReturnSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_granules <= ReturnGranules);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (host_vp_ar_valid_o != '0) |-> (host_vp_ar_o[0].piece < HostPieceW'(ReturnSlots)));
+      (host_vp_ar_valid_o != '0) |-> (int'(host_vp_ar_o[0].piece) < ReturnGranules));
+
+  // a host beat carries its place in the piece
+  for (genvar port = 0; port < NumPorts; port++) begin : g_beat
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        vp_host_r_valid_i[port] && host_vp_r_ready_o[port] |->
+        ({1'b0, vp_host_r_i[port].beat} == read_beats_q[vp_host_r_i[port].piece]));
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (host_vp_aw_valid_o != '0) |-> (host_vp_aw_o[0].piece < HostPieceW'(WriteBursts)));
 
-  // r and b in acceptance order per id
+  // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
   logic write_done_id[NumIds][$];
   logic [HostIdW-1:0] write_data_id[$];
-  logic r_open_q;
-  logic [HostIdW-1:0] r_open_id_q;
 
   // queues of the id order model are updated in place
   /* verilator lint_off BLKSEQ */
@@ -342,11 +359,8 @@ module mpim_host_port_checker
         read_beat_id[id] = 0;
       end
       write_data_id.delete();
-      r_open_q <= 1'b0;
     end else begin
       if (host_r_valid_o && host_r_ready_i) begin
-        assert (!r_open_q || (host_r_o.id == r_open_id_q))
-        else $error("r bursts interleaved");
         assert (read_len_id[host_r_o.id].size() != 0)
         else $error("r for id %0d without an outstanding read", host_r_o.id);
         if (read_len_id[host_r_o.id].size() != 0) begin
@@ -358,8 +372,6 @@ module mpim_host_port_checker
             read_beat_id[host_r_o.id] = 0;
           end
         end
-        r_open_q <= !host_r_o.last;
-        r_open_id_q <= host_r_o.id;
       end
       if (host_b_valid_o && host_b_ready_i) begin
         assert ((write_done_id[host_b_o.id].size() != 0) && write_done_id[host_b_o.id][0])
@@ -392,13 +404,15 @@ endmodule
 
 bind mpim_host_port mpim_host_port_checker #(
   .NumPorts(NumPorts),
-  .ReturnSlots(ReturnSlots),
+  .ReturnGranules(ReturnGranules),
   .WriteBursts(WriteBursts),
   .ReadBursts(ReadBursts),
   .QueueDepth(QueueDepth),
   .HoldEntries(HoldEntries)
 ) u_checker (
   .*,
+  .racc_pop_pass(u_read.racc_pop_pass),
+  .racc_issue_ok(u_read.racc_issue_ok),
   .rhaz_valid_q(u_read.rhaz_valid_q),
   .rhaz_blocked_q(u_read.rhaz_blocked_q),
   .rhaz_wait_dst_q(u_read.rhaz_wait_dst_q),

@@ -501,6 +501,7 @@ module mpim_invariants_checker
 
     always_comb begin
       host_arrive.piece = host_piece_q[r_id[VaultIdW-2:0]];
+      host_arrive.beat = id_beat_q[r_id];
       host_arrive.data = m_axi_rdata[port];
       host_arrive.err = m_axi_rresp[port][1];
       host_arrive.last = m_axi_rlast[port];

@@ -81,24 +81,6 @@ module mpim_top_checker
     s_axi_awvalid && s_axi_awready |-> s_axi_wvalid && s_axi_wready)
   else $error("host aw accepted without a w beat");
 
-  // beats of one read burst back to back
-  logic host_read_open_q;
-  logic [HostIdW-1:0] host_read_id_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_read_open_q <= 1'b0;
-      host_read_id_q   <= '0;
-    end else if (s_axi_rvalid && s_axi_rready) begin
-      host_read_open_q <= !s_axi_rlast;
-      host_read_id_q   <= s_axi_rid;
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s_axi_rvalid && host_read_open_q |-> s_axi_rid == host_read_id_q)
-  else $error("host r id %0h inside the burst of id %0h", s_axi_rid, host_read_id_q);
-
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
 
     // requests held until accepted

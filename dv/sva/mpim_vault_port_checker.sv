@@ -89,6 +89,17 @@ module mpim_vault_port_checker
   assign ar_handshake = vault_ar_valid_o && vault_ar_ready_i;
   assign r_handshake  = vault_r_valid_i && vault_r_ready_o;
 
+  // open from the first clock edge after reset
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
   // quiet in reset
   assert property (@(posedge clk_i) disable iff (1'b0) !rst_ni |->
     !vault_aw_valid_o && !vault_w_valid_o && !vault_b_ready_o && !vault_ar_valid_o &&
@@ -109,7 +120,7 @@ module mpim_vault_port_checker
                    vault_aw_o.burst == AxiBurstIncr && vault_aw_o.len < 8'(BeatsPerSector));
   assert property (vault_ar_valid_o |-> vault_ar_o.size == VaultAxiSize &&
                    vault_ar_o.burst == AxiBurstIncr && vault_ar_o.len < 8'(BeatsPerSector));
-  assert property (vault_b_ready_o);
+  assert property (open_q |-> vault_b_ready_o);
 
   // host read data toward the host port, passed through from a vault that holds its beat
   assert property (vault_r_valid_i && !vault_r_ready_o |=> vault_r_valid_i && $stable(vault_r_i));
@@ -269,7 +280,7 @@ module mpim_vault_port_checker
 
   // record queues
   assert property (32'(record_queue_count) <= RecordQueueDepth);
-  assert property (vp_seq_rec_ready_o == (32'(record_queue_count) < RecordQueueDepth));
+  assert property (open_q |-> vp_seq_rec_ready_o == (32'(record_queue_count) < RecordQueueDepth));
   assert property (32'(record_tag_count) <= RecordsInFlight);
   assert property (32'(record_tag_count) >= 32'(record_write_count_q));
   assert property (record_tag_push_ready == (32'(record_tag_count) < RecordsInFlight));

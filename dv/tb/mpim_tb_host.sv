@@ -54,8 +54,6 @@ module mpim_tb_host
   host_txn writes_by_id[int unsigned][$];
   host_txn reads_by_id[int unsigned][$];
   int unsigned outstanding;
-  bit read_burst_open;
-  logic [7:0] read_burst_id;
   longint unsigned first_accept_cycle;
   bit first_accept_seen;
 
@@ -136,7 +134,6 @@ module mpim_tb_host
     write_current = null;
     read_current = null;
     outstanding = 0;
-    read_burst_open = 1'b0;
     first_accept_seen = 1'b0;
   endfunction
 
@@ -295,8 +292,6 @@ module mpim_tb_host
       end
 
       if (s_axi_rvalid && s_axi_rready) begin
-        if (read_burst_open && s_axi_rid != read_burst_id)
-          tb_error($sformatf("host r id %0h inside the burst of id %0h", s_axi_rid, read_burst_id));
         if (!reads_by_id.exists(s_axi_rid) || reads_by_id[s_axi_rid].size() == 0) begin
           tb_error($sformatf("host r id %0h with no read outstanding", s_axi_rid));
         end else begin
@@ -318,8 +313,6 @@ module mpim_tb_host
             compare_read(txn);
           end
         end
-        read_burst_open = !s_axi_rlast;
-        read_burst_id   = s_axi_rid;
       end
     end
   end
