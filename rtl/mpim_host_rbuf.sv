@@ -290,7 +290,9 @@ module mpim_host_rbuf
     end
     if (issue_i && issue_first_i) begin
       gran_burst_q[issue_gran_i] <= issue_burst_i;
-    end else if (park) begin
+    end
+    // a park can meet a first piece in one cycle, always on another granule
+    if (park) begin
       gran_burst_q[tgt_gran_q] <= tgt_burst_q;
     end
   end

@@ -94,6 +94,15 @@ module mpim_host_port_checker
   input logic [           NumPorts-1:0]                  skid_head_valid_q,
   input logic [           NumPorts-1:0]                  skid_spare_valid_q,
   input logic [           NumPorts-1:0]                  skid_pop,
+  input logic                                            read_issue,
+  input logic [ $clog2(ReturnGranules)-1:0]              read_issue_gran,
+  input logic [                      2:0]                read_issue_count,
+  input logic [    $clog2(ReadBursts)-1:0]               read_issue_burst,
+  input logic                                            rbuf_launch,
+  input logic                                            rbuf_launch_err,
+  input logic [ $clog2(ReturnGranules)-1:0]              rbuf_launch_gran,
+  input logic [    $clog2(ReadBursts)-1:0]               rbuf_launch_burst,
+  input logic                                            rbuf_launch_last,
   input logic [         QueueDepth-1:0]                  cmd_dst_live,
   input logic [         QueueDepth-1:0]                  cmd_src_live,
   input logic [         ReadBursts-1:0]                  read_active,
@@ -343,6 +352,85 @@ module mpim_host_port_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (host_vp_aw_valid_o != '0) |-> (host_vp_aw_o[0].piece < HostPieceW'(WriteBursts)));
 
+  // return buffer contents. Every granule leaves in the order its burst took it, and
+  // every host beat carries the two vault beats written to its granule. A cut-through
+  // beat is launched and taken in one cycle, so launches are queued first.
+  localparam int unsigned GranW = $clog2(ReturnGranules);
+
+  typedef struct {
+    logic [HostDataW-1:0] data;
+    logic err;
+    logic zero;
+  } host_beat_t;
+
+  logic [ReturnGranules-1:0][1:0][VaultDataW-1:0] gran_data;
+  logic [ReturnGranules-1:0][1:0] gran_err;
+  int unsigned burst_grans[ReadBursts][$];
+  host_beat_t beats_due[$];
+
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int burst = 0; burst < ReadBursts; burst++) begin
+        burst_grans[burst].delete();
+      end
+      beats_due.delete();
+    end else begin
+      if (rbuf_launch) begin
+        automatic host_beat_t due;
+        due.zero = rbuf_launch_err;
+        due.err  = 1'b0;
+        due.data = '0;
+        if (!rbuf_launch_err) begin
+          assert ((burst_grans[rbuf_launch_burst].size() != 0) &&
+                  (burst_grans[rbuf_launch_burst][0] == int'(rbuf_launch_gran)))
+          else $error("granule %0d launched for burst %0d out of its order", rbuf_launch_gran,
+                      rbuf_launch_burst);
+          if (burst_grans[rbuf_launch_burst].size() != 0) begin
+            void'(burst_grans[rbuf_launch_burst].pop_front());
+          end
+          if (rbuf_launch_last) begin
+            assert (burst_grans[rbuf_launch_burst].size() == 0)
+            else $error("burst %0d ended with granules left", rbuf_launch_burst);
+          end
+          due.data = {gran_data[rbuf_launch_gran][1], gran_data[rbuf_launch_gran][0]};
+          due.err  = gran_err[rbuf_launch_gran] != '0;
+        end
+        beats_due.push_back(due);
+      end
+      if (host_r_valid_o && host_r_ready_i) begin
+        assert (beats_due.size() != 0)
+        else $error("host r beat that the return buffer never launched");
+        if (beats_due.size() != 0) begin
+          automatic host_beat_t due = beats_due.pop_front();
+          assert (due.zero || (host_r_o.data == due.data))
+          else $error("host r data of id %0d differs from the vault beats of its granule",
+                      host_r_o.id);
+          assert ((host_r_o.resp == AxiRespSlvErr) == (due.zero || due.err))
+          else $error("host r resp of id %0d differs from its vault beats", host_r_o.id);
+        end
+      end
+      if (read_issue) begin
+        for (int granule = 0; granule < int'(read_issue_count); granule++) begin
+          burst_grans[read_issue_burst].push_back(
+              (int'(read_issue_gran) + granule) % ReturnGranules);
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
+        automatic logic [GranW-1:0] granule = GranW'(vp_host_r_i[port].piece) +
+            GranW'(vp_host_r_i[port].beat[BeatIdxW-1:1]);
+        gran_data[granule][vp_host_r_i[port].beat[0]] <= vp_host_r_i[port].data;
+        gran_err[granule][vp_host_r_i[port].beat[0]]  <= vp_host_r_i[port].err;
+      end
+    end
+  end
+
   // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
@@ -448,5 +536,14 @@ bind mpim_host_port mpim_host_port_checker #(
   .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx]),
   .skid_head_valid_q(u_rbuf.u_store.skid_head_valid_q),
   .skid_spare_valid_q(u_rbuf.u_store.skid_spare_valid_q),
-  .skid_pop(u_rbuf.u_store.skid_pop)
+  .skid_pop(u_rbuf.u_store.skid_pop),
+  .read_issue(u_read.issue_o),
+  .read_issue_gran(u_read.issue_gran_o),
+  .read_issue_count(u_read.rhaz_beats),
+  .read_issue_burst(u_read.issue_burst_o),
+  .rbuf_launch(u_rbuf.launch),
+  .rbuf_launch_err(u_rbuf.tgt_err_q),
+  .rbuf_launch_gran(u_rbuf.tgt_gran_q),
+  .rbuf_launch_burst(u_rbuf.tgt_burst_q),
+  .rbuf_launch_last(u_rbuf.tgt_left_q == '0)
 );
