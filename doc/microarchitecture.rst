@@ -620,11 +620,13 @@ A burst whose first beat arrives while the return target waits takes the
 target and cuts through. Its first host beat leaves one cycle after the
 vault port takes its second vault beat, and an idle read with no hazard
 gains exactly four cycles. Other reads are written to the return RAM and
-leave about five cycles after their second beat. A target that has none of
-its next granule gives way to a burst whose next beat is in the buffer, or
-to one whose first beat arrives, and keeps its place in the burst table.
-Bursts of different IDs therefore interleave, and a burst waiting for ring
-space never holds up the bursts whose granules it waits for. A write piece
+leave about five cycles after their second beat. A target whose next
+granule is not complete, and has no half of it waiting at the port, gives
+way to a burst whose next beat is in the buffer, or to one whose first
+beat arrives, and keeps its place in the burst table. Bursts of different
+IDs therefore interleave, a complete host beat never waits for the late
+upper half of another ID's beat, and a burst waiting for ring space never
+holds up the bursts whose granules it waits for. A write piece
 is buffered whole before its AW is offered, so its W beats leave without a
 gap.
 

@@ -49,7 +49,8 @@ module mpim_host_rbuf
 );
 
   localparam int unsigned NumBanks = 8;
-  localparam int unsigned OutDepth = 2;
+  // three entries cover the ram read in flight, so a beat can launch in every cycle
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef logic [GranW-1:0] gran_t;
@@ -99,7 +100,7 @@ module mpim_host_rbuf
   logic [HostIdW-1:0] tgt_id_q;
   logic [PortW-1:0] tgt_port;
   logic [1:0] tgt_count;
-  logic tgt_waiting;
+  logic tgt_stalled;
   logic tgt_in_match;
   /* verilator lint_off UNUSEDSIGNAL */
   // the last beat is known from the burst length
@@ -439,7 +440,7 @@ module mpim_host_rbuf
   assign tgt_in_gran = tgt_in.piece[GranW-1:0] + GranW'(tgt_in.beat[BeatIdxW-1:1]);
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && head_valid[tgt_port] &&
       (tgt_in_gran == tgt_gran_q);
-  assign tgt_waiting = tgt_valid_q && !tgt_err_q && (tgt_count == '0);
+  assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_count[1] && !tgt_in_match;
 
   assign space_ok = (out_count + OutCountW'(ram_pending_q)) < OutCountW'(OutDepth);
 
@@ -457,10 +458,11 @@ module mpim_host_rbuf
   assign burst_release = launch && (tgt_left_q == '0);
   assign burst_release_idx = tgt_burst_q;
 
-  // target update. A target that waits with nothing of its next granule here gives way
-  // to a ready burst or to an arriving one, so bursts of different ids interleave and a
-  // burst longer than the buffer never blocks the bursts whose granules it waits for.
-  assign tgt_movable = !tgt_valid_q || (tgt_waiting && !tgt_in_match);
+  // target update. A target whose next granule is incomplete, with no half of it at the
+  // port, gives way to a ready burst or to an arriving one. Bursts of different ids then
+  // interleave, a host beat never waits for another id's late upper half, and a burst
+  // longer than the buffer never blocks the bursts whose granules it waits for.
+  assign tgt_movable = !tgt_valid_q || tgt_stalled;
 
   always_comb begin
     tgt_valid_d = tgt_valid_q;
@@ -486,7 +488,7 @@ module mpim_host_rbuf
       tgt_left_d = burst_left_q[arrive_burst];
       tgt_err_d = 1'b0;
       tgt_id_d = burst_id[arrive_burst];
-    end else if ((launch || !tgt_valid_q) ? (pick_any || wait_any) : (tgt_waiting && pick_any))
+    end else if ((launch || !tgt_valid_q) ? (pick_any || wait_any) : (tgt_stalled && pick_any))
     begin
       pick_take = 1'b1;
       tgt_valid_d = 1'b1;
