@@ -771,19 +771,6 @@ some mutants, of testbench code scheduled with it). The baseline build
 fills the cache. These options apply to the mutant copies only, and ``make test``
 builds as before.
 
-A row can instead name an equivalence check, ``eqy:`` followed by the name
-of an eqy configuration in ``dv/mutants``. The mutated file of the copy is
-compared with the tree, and the row passes when every partition is proved
-equivalent. M20, the reset value of the first host read tag's valid flop,
-is checked this way on one vault port. Its harness
-(``mpim_vault_port_reset_env``) starts the port in reset and keeps the host
-read valid low in the first cycle after reset, as ``mpim_host_read`` does,
-because that valid is gated by ``rhaz_valid_q``, which resets low. The
-changed flop, the AR hold flops and the harness signals are left unmatched,
-so that their reset values lie inside the partitions that use them, and
-``abc pdr`` proves those partitions. Without the first-cycle rule the same
-check reports the two designs different.
-
 Rows whose drawn text is gone from the RTL leave the table
 (``draw.py drop``), and rows of the same unit and kind are drawn in their
 place (``draw.py <unit> <count> <test> <files> --kind <kind>``). A row
