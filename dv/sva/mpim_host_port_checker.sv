@@ -54,59 +54,59 @@ module mpim_host_port_checker
   input logic host_regs_hold_event_o,
 
   // hazard filter
-  input logic                                            racc_pop_pass,
-  input logic                                            racc_issue_ok,
-  input logic [         QueueDepth-1:0]                  racc_wait_dst,
-  input logic [        WriteBursts-1:0]                  racc_wait_write,
-  input logic                                            rhaz_valid_q,
-  input logic                                            rhaz_blocked_q,
-  input logic [         QueueDepth-1:0]                  rhaz_wait_dst_q,
-  input logic [        WriteBursts-1:0]                  rhaz_wait_write_q,
-  input logic                                            rhaz_fire,
-  input logic                                            rhaz_to_hold,
-  input logic                                            hold_release,
-  input logic [$clog2(HoldEntries)-1:0]                  hold_release_idx,
-  input logic [        HoldEntries-1:0]                  hold_valid_q,
-  input logic [        HoldEntries-1:0]                  hold_ready_q,
-  input logic [        HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
-  input logic [        HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
-  input logic                                            whaz_valid_q,
-  input logic                                            whaz_blocked_q,
-  input logic                                            whaz_fire,
-  input logic [         QueueDepth-1:0]                  whaz_wait_dst_q,
-  input logic [         QueueDepth-1:0]                  whaz_wait_src_q,
-  input logic [         ReadBursts-1:0]                  whaz_wait_read_q,
-  input logic [        WriteBursts-1:0]                  whaz_wait_write_q,
-  input logic                                            piece_valid_q,
-  input logic                                            piece_blocked_q,
-  input logic                                            park,
-  input logic                                            park_last,
-  input logic                                            park_waiting,
-  input logic                                            hold_fire,
-  input logic [         HoldPieces-1:0]                  piece_hold_valid_q,
-  input logic [         HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
-  input logic                                            write_b_load,
-  input logic [          WriteIdxW-1:0]                  write_b_idx,
-  input logic [         QueueDepth-1:0]                  hold_wait_dst,
-  input logic [         QueueDepth-1:0]                  hold_wait_src,
-  input logic [         ReadBursts-1:0]                  hold_wait_read,
-  input logic [        WriteBursts-1:0]                  hold_wait_write,
-  input logic [           NumPorts-1:0]                  skid_head_valid_q,
-  input logic [           NumPorts-1:0]                  skid_spare_valid_q,
-  input logic [           NumPorts-1:0]                  skid_pop,
-  input logic                                            read_issue,
-  input logic [ $clog2(ReturnGranules)-1:0]              read_issue_gran,
-  input logic [                      2:0]                read_issue_count,
-  input logic [    $clog2(ReadBursts)-1:0]               read_issue_burst,
-  input logic                                            rbuf_launch,
-  input logic                                            rbuf_launch_err,
-  input logic [ $clog2(ReturnGranules)-1:0]              rbuf_launch_gran,
-  input logic [    $clog2(ReadBursts)-1:0]               rbuf_launch_burst,
-  input logic                                            rbuf_launch_last,
-  input logic [         QueueDepth-1:0]                  cmd_dst_live,
-  input logic [         QueueDepth-1:0]                  cmd_src_live,
-  input logic [         ReadBursts-1:0]                  read_active,
-  input logic [        WriteBursts-1:0]                  write_active
+  input logic                                               racc_pop_pass,
+  input logic                                               racc_issue_ok,
+  input logic [            QueueDepth-1:0]                  racc_wait_dst,
+  input logic [           WriteBursts-1:0]                  racc_wait_write,
+  input logic                                               rhaz_valid_q,
+  input logic                                               rhaz_blocked_q,
+  input logic [            QueueDepth-1:0]                  rhaz_wait_dst_q,
+  input logic [           WriteBursts-1:0]                  rhaz_wait_write_q,
+  input logic                                               rhaz_fire,
+  input logic                                               rhaz_to_hold,
+  input logic                                               hold_release,
+  input logic [   $clog2(HoldEntries)-1:0]                  hold_release_idx,
+  input logic [           HoldEntries-1:0]                  hold_valid_q,
+  input logic [           HoldEntries-1:0]                  hold_ready_q,
+  input logic [           HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
+  input logic [           HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic                                               whaz_valid_q,
+  input logic                                               whaz_blocked_q,
+  input logic                                               whaz_fire,
+  input logic [            QueueDepth-1:0]                  whaz_wait_dst_q,
+  input logic [            QueueDepth-1:0]                  whaz_wait_src_q,
+  input logic [            ReadBursts-1:0]                  whaz_wait_read_q,
+  input logic [           WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic                                               piece_valid_q,
+  input logic                                               piece_blocked_q,
+  input logic                                               park,
+  input logic                                               park_last,
+  input logic                                               park_waiting,
+  input logic                                               hold_fire,
+  input logic [            HoldPieces-1:0]                  piece_hold_valid_q,
+  input logic [            HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
+  input logic                                               write_b_load,
+  input logic [             WriteIdxW-1:0]                  write_b_idx,
+  input logic [            QueueDepth-1:0]                  hold_wait_dst,
+  input logic [            QueueDepth-1:0]                  hold_wait_src,
+  input logic [            ReadBursts-1:0]                  hold_wait_read,
+  input logic [           WriteBursts-1:0]                  hold_wait_write,
+  input logic [              NumPorts-1:0]                  skid_head_valid_q,
+  input logic [              NumPorts-1:0]                  skid_spare_valid_q,
+  input logic [              NumPorts-1:0]                  skid_pop,
+  input logic                                               read_issue,
+  input logic [$clog2(ReturnGranules)-1:0]                  read_issue_gran,
+  input logic [                       2:0]                  read_issue_count,
+  input logic [    $clog2(ReadBursts)-1:0]                  read_issue_burst,
+  input logic                                               rbuf_launch,
+  input logic                                               rbuf_launch_err,
+  input logic [$clog2(ReturnGranules)-1:0]                  rbuf_launch_gran,
+  input logic [    $clog2(ReadBursts)-1:0]                  rbuf_launch_burst,
+  input logic                                               rbuf_launch_last,
+  input logic [            QueueDepth-1:0]                  cmd_dst_live,
+  input logic [            QueueDepth-1:0]                  cmd_src_live,
+  input logic [            ReadBursts-1:0]                  read_active,
+  input logic [           WriteBursts-1:0]                  write_active
 );
 
   localparam int unsigned NumPieces = 1 << HostPieceW;
@@ -274,30 +274,42 @@ module mpim_host_port_checker
         vp_host_r_valid_i[port] && !host_vp_r_ready_o[port]);
   end
 
-  // one response per issued piece
-  logic [NumPieces-1:0] read_out_q;
-  logic [NumPieces-1:0][BeatIdxW:0] read_beats_q;
-  logic [NumPieces-1:0][BeatIdxW-1:0] read_len_q;
+  // one response per issued piece. A read piece is named by its first granule, which a later
+  // piece can take again once that granule's host beat has left, while the earlier piece still
+  // has beats due, so read beats are followed per granule.
+  localparam int unsigned GranW = $clog2(ReturnGranules);
+
+  function automatic logic [GranW-1:0] granule_of(piece_rdata_t beat);
+    return GranW'(beat.piece) + GranW'(beat.beat[BeatIdxW-1:1]);
+  endfunction
+
+  logic [ReturnGranules-1:0] gran_held_q;
+  logic [ReturnGranules-1:0][1:0] gran_due_q;
+  logic [ReturnGranules-1:0][BeatIdxW-1:0] gran_len_q;
   logic [NumPieces-1:0][NumPorts-1:0] write_out_q;
-  int unsigned read_granules;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_out_q   <= '0;
-      read_beats_q <= '0;
-      write_out_q  <= '0;
+      gran_held_q <= '0;
+      gran_due_q  <= '0;
+      write_out_q <= '0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
           automatic host_piece_t piece = vp_host_r_i[port].piece;
-          assert (read_out_q[piece])
-          else $error("read data for piece %0d that is not outstanding", piece);
-          assert (vp_host_r_i[port].last == (read_beats_q[piece] == {1'b0, read_len_q[piece]}))
+          automatic logic [GranW-1:0] granule = granule_of(vp_host_r_i[port]);
+          assert (gran_held_q[granule] &&
+                  (gran_due_q[granule] == (vp_host_r_i[port].beat[0] ? 2'd1 : 2'd2)))
+          else
+            $error(
+                "read beat %0d of piece %0d not due at granule %0d",
+                vp_host_r_i[port].beat,
+                piece,
+                granule
+            );
+          assert (vp_host_r_i[port].last == (vp_host_r_i[port].beat == gran_len_q[granule]))
           else $error("read piece %0d last beat mismatch", piece);
-          read_beats_q[piece] <= read_beats_q[piece] + 1'b1;
-          if (vp_host_r_i[port].last) begin
-            read_out_q[piece] <= 1'b0;
-          end
+          gran_due_q[granule] <= gran_due_q[granule] - 1'b1;
         end
         if (vp_host_b_valid_i[port]) begin
           assert (write_out_q[vp_host_b_i[port].piece][port])
@@ -312,11 +324,19 @@ module mpim_host_port_checker
       end
       for (int port = 0; port < NumPorts; port++) begin
         if (host_vp_ar_valid_o[port] && vp_host_ar_ready_i[port]) begin
-          assert (!read_out_q[host_vp_ar_o[port].piece])
-          else $error("read piece %0d issued twice", host_vp_ar_o[port].piece);
-          read_out_q[host_vp_ar_o[port].piece]   <= 1'b1;
-          read_beats_q[host_vp_ar_o[port].piece] <= '0;
-          read_len_q[host_vp_ar_o[port].piece]   <= host_vp_ar_o[port].len;
+          for (int granule = 0; granule <= int'(host_vp_ar_o[port].len) / 2; granule++) begin
+            automatic logic [GranW-1:0] taken = GranW'(host_vp_ar_o[port].piece) + GranW'(granule);
+            assert (!gran_held_q[taken])
+            else
+              $error(
+                  "read piece %0d takes granule %0d, which is still held",
+                  host_vp_ar_o[port].piece,
+                  taken
+              );
+            gran_held_q[taken] <= 1'b1;
+            gran_due_q[taken]  <= 2'd2;
+            gran_len_q[taken]  <= host_vp_ar_o[port].len;
+          end
         end
         if (host_vp_aw_valid_o[port] && vp_host_aw_ready_i[port]) begin
           assert (!write_out_q[host_vp_aw_o[port].piece][port])
@@ -324,30 +344,16 @@ module mpim_host_port_checker
           write_out_q[host_vp_aw_o[port].piece][port] <= 1'b1;
         end
       end
-    end
-  end
-
-  // return buffer never overflows, a piece of n vault beats holds n / 2 granules
-  always_comb begin
-    read_granules = 0;
-    for (int piece = 0; piece < NumPieces; piece++) begin
-      if (read_out_q[piece]) begin
-        read_granules += (int'(read_len_q[piece]) + 1) / 2;
+      if (rbuf_launch && !rbuf_launch_err) begin
+        assert (gran_held_q[rbuf_launch_gran] && (gran_due_q[rbuf_launch_gran] == '0))
+        else $error("granule %0d launched before both its vault beats arrived", rbuf_launch_gran);
+        gran_held_q[rbuf_launch_gran] <= 1'b0;
       end
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_granules <= ReturnGranules);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (host_vp_ar_valid_o != '0) |-> (int'(host_vp_ar_o[0].piece) < ReturnGranules));
-
-  // a host beat carries its place in the piece
-  for (genvar port = 0; port < NumPorts; port++) begin : g_beat
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        vp_host_r_valid_i[port] && host_vp_r_ready_o[port] |->
-        ({1'b0, vp_host_r_i[port].beat} == read_beats_q[vp_host_r_i[port].piece]));
-  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (host_vp_aw_valid_o != '0) |-> (host_vp_aw_o[0].piece < HostPieceW'(WriteBursts)));
@@ -355,7 +361,6 @@ module mpim_host_port_checker
   // return buffer contents. Every granule leaves in the order its burst took it, and
   // every host beat carries the two vault beats written to its granule. A cut-through
   // beat is launched and taken in one cycle, so launches are queued first.
-  localparam int unsigned GranW = $clog2(ReturnGranules);
 
   typedef struct {
     logic [HostDataW-1:0] data;
@@ -384,8 +389,12 @@ module mpim_host_port_checker
         if (!rbuf_launch_err) begin
           assert ((burst_grans[rbuf_launch_burst].size() != 0) &&
                   (burst_grans[rbuf_launch_burst][0] == int'(rbuf_launch_gran)))
-          else $error("granule %0d launched for burst %0d out of its order", rbuf_launch_gran,
-                      rbuf_launch_burst);
+          else
+            $error(
+                "granule %0d launched for burst %0d out of its order",
+                rbuf_launch_gran,
+                rbuf_launch_burst
+            );
           if (burst_grans[rbuf_launch_burst].size() != 0) begin
             void'(burst_grans[rbuf_launch_burst].pop_front());
           end
@@ -404,8 +413,10 @@ module mpim_host_port_checker
         if (beats_due.size() != 0) begin
           automatic host_beat_t due = beats_due.pop_front();
           assert (due.zero || (host_r_o.data == due.data))
-          else $error("host r data of id %0d differs from the vault beats of its granule",
-                      host_r_o.id);
+          else
+            $error(
+                "host r data of id %0d differs from the vault beats of its granule", host_r_o.id
+            );
           assert ((host_r_o.resp == AxiRespSlvErr) == (due.zero || due.err))
           else $error("host r resp of id %0d differs from its vault beats", host_r_o.id);
         end
@@ -423,8 +434,7 @@ module mpim_host_port_checker
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < NumPorts; port++) begin
       if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
-        automatic logic [GranW-1:0] granule = GranW'(vp_host_r_i[port].piece) +
-            GranW'(vp_host_r_i[port].beat[BeatIdxW-1:1]);
+        automatic logic [GranW-1:0] granule = granule_of(vp_host_r_i[port]);
         gran_data[granule][vp_host_r_i[port].beat[0]] <= vp_host_r_i[port].data;
         gran_err[granule][vp_host_r_i[port].beat[0]]  <= vp_host_r_i[port].err;
       end
