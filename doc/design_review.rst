@@ -469,7 +469,7 @@ channel, and reads of one ID are issued in arrival order.
      - A 16 KiB host read needs 256 granules, and reserving the whole read at accept never succeeds with fewer, so the host AR channel hangs. At eight ports the 64-B budget had no margin.
      - high (hang)
      - Granules are taken per sector piece, in arrival order, when the piece is issued, and the default is 256 granules. The AR is shown to the vault only once the piece holds its granules. Read bursts of different IDs interleave on the host R channel, because a burst waiting for granules could otherwise wait behind one waiting for the channel.
-     - ``host_long_read``, ``target_host_share`` seeds 1 and 2, ``reset_traffic`` (32 reads on every port).
+     - ``host_long_read``, ``target_host_share`` seeds 1 and 2, ``target_host_share_ports`` with 256-B reads (also at four ports), ``reset_traffic`` (32 reads on every port). The host port checker compares every host R beat with the vault beats written to its granule, and each burst's granules with the order in which the burst took them.
    * - AR7
      - Registered lane grants: ADD C1 with A on port 0, then ADD C2 with A on port 26. Slice 0's C2 sector 0 and slice 6's C1 sector 58 meet on bank 26. The refusal reaches slice 0 after it has issued sectors 1 and 2, so a replay reorders operands.
      - high

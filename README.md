@@ -153,7 +153,7 @@ step times are not those of a fresh clone.
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, and result links checked (seed 1 of both on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 26 killed, M20 proved equivalent by eqy (25 s), M12 and M21 waived with their reasons, M43 and M44 survive (listed as known survivors; they were drawn this round and survived in that run) | `make mutants` |
+| Mutants | 30 rows of deliberate test bugs: on the RTL with the return slots of 256 B, 26 killed, M20 proved equivalent by eqy, M12 and M21 waived with their reasons, M43 and M44 survive (known survivors). M17 and M20 left the table with the granule return buffer, and M45 and M46, drawn in their place, survive their tests (known survivors); the other rows were not rerun on this RTL | `make mutants` |
 | CI time | 1,244 s on eight cores with 6,782 s of processor time (lint 389 s, elab 521 s, formal 182 s, tests 678 s, mutants 1,244 s), with the four-port builds reused from an interrupted run; the two-core time is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 27 s with two threads at load average about 30 | `make model` |
 | Pipeline model | default run cut to fit five minutes: no error in 326,610 states, 115 s with two threads at load average about 30, and 253 s for the whole target; each changed link rule of the four scripts fails and the built rules pass (440 s) | `make model`, `make model-pipe-scripts` |
@@ -167,13 +167,12 @@ where a row says otherwise. Each missed target is in the known issues.
 | Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 95.4% (83.0% to the last record), on the merged RTL with the granule return buffer that was then taken out; the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
 | The same with 8 KiB aligned operands | 94.3% (81.4% to the last record), on the same RTL | at least 90% | `target_lanes` seed 2 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record), on the same RTL | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard, idle and behind other IDs | 3 cycles (2 + 0 + 1), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
-| Added latency of a host read with no hazard, under load | up to 28 cycles, mean 9.06 (back-pressure term up to 25), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
-| Added latency of a host read with no hazard, behind a held read | up to 5 cycles, at four ports | at most 4 | `host_latency_phases` on `intmove4` |
-| Host share of a port's data beats, 64-B accesses over eight ports | 6.0%, on the RTL before this change | at least 12.5% | `target_host_share` seed 1 |
-| Host share of a port's data beats, 256-B accesses over eight ports | 15.5%, on the RTL before this change | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.5% and 33.1%, on the RTL before this change | at least 12.5% | `target_host_share_ports` |
-| Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 10.4 and 28.7 B per cycle, on the RTL before this change | none specified | `passthrough` |
+| Added latency of a host read with no hazard, idle, behind a held read and behind other IDs | 3 cycles (2 + 0 + 1), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
+| Added latency of a host read with no hazard, under load | up to 29 cycles, mean 8.09 (back-pressure term up to 26, response term up to 5), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
+| Host share of a port's data beats, 64-B accesses over eight ports | 6.0% on the return slots of 256 B, 16.3% on the first granule buffer | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses over eight ports | 15.5% on the return slots of 256 B | at least 12.5% | `target_host_share` seed 2 |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.5% and 33.1% on the return slots of 256 B; 38.3% and 45.1% with 256-B accesses at four ports (seeds 2 and 3) on this RTL | at least 12.5% | `target_host_share_ports` |
+| Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 10.4 and 28.7 B per cycle on the return slots of 256 B, 30.7 B per cycle with 64-B reads on the first granule buffer | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 3 on one port, on the merged RTL with the granule return buffer; 2 on the RTL before this change | 0 | `wgap` |
 | Lanes active, lane commands whose bases clash on banks at every boundary | 92.0%, on the merged RTL with the granule return buffer | none specified | `lane_clash` |
 
@@ -228,33 +227,32 @@ tests are also listed in `dv/tests/known_issues.txt`.
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap at a queue of three;
   larger sizes are not model-checked.
-- The return buffer in 64-B granules (AR6) is not built. One was built,
-  reserving granules per sector piece at issue and interleaving host R
-  bursts across IDs, and it passed the four-port tests, `target_host_share`
-  seed 1 at full size (16.3% against 12.5%) and `passthrough` (30.7 B per
-  cycle with 64-B reads). With 256-B host reads under engine load at full
-  size (`target_host_share` seed 2, `target_host_share_ports` seed 2) it
-  returned R beats of one ID out of order with wrong data, so it was taken
-  out again. The 32 return slots of 256 B stay, and with them the two
-  misses below.
-- The host-share target is missed for 64-B host accesses spread over eight
-  ports: 6.0% against 12.5% (`target_host_share` seed 1, not rerun on this
-  RTL). Host traffic aimed at two ports keeps more than one eighth
-  (`target_host_share_ports`).
+- The return buffer in 64-B granules (AR6) is built. Its first version
+  returned R beats of one ID out of order with wrong data under 256-B host
+  reads, because a burst parked in the same cycle as the first piece of
+  another burst kept a stale burst index on its granule, and a later pick
+  of that granule sent it for the wrong burst. The host port checker now
+  follows the granules of every burst and compares each host R beat with
+  the vault beats written to its granule. With the fix,
+  `target_host_share_ports` with 256-B reads passes at four ports (seeds 2
+  and 3), where the first version failed all three seeds tried. The
+  full-size host lines have not been run on this RTL. The first version
+  measured 16.3% for 64-B host accesses spread over eight ports
+  (`target_host_share` seed 1, against 12.5%) and 30.7 B per cycle for
+  64-B pass-through reads.
 - Thirty-two reads outstanding on every port at once, a corner case of the
-  requirements, cannot be reached at the default sizes: a port holds at
-  most 30 engine reads and host reads hold at most 32 return slots over
-  all ports. `reset_traffic` now tops every port up with 64-B host reads
-  and counts at the assertion of reset. It passes at four ports, with 32
-  reads on every port, and fails at full size.
-- The host-latency target is missed under load. The added latency is now
-  the sum of a request, a back-pressure and a response term
+  requirements, need ENGINE_READ_TAGS at 32 and two host pieces on every
+  port. `reset_traffic` tops every port up with 64-B host reads and counts
+  at the assertion of reset. It passes at four ports, with 32 reads on
+  every port, and has not been run at full size on the granule buffer.
+- The host-latency target is missed under load. The added latency is the
+  sum of a request, a back-pressure and a response term
   (`doc/interface.rst`). At four ports (`host_latency_phases` on
-  `intmove4`) a 64-B host read with no hazard gains 3 cycles idle and
-  behind other IDs, up to 5 behind a held read (host AR to vault ARVALID
-  up to 4, waiting for a descriptor ahead of it to reach the sequencer),
-  and up to 28 under engine load (mean 9.06), of which up to 25 are cycles
-  in which the port holds RREADY low while the vault presents RVALID. The
+  `intmove4`) a 64-B host read with no hazard gains 3 cycles idle, behind
+  a held read and behind other IDs (2 from host AR to vault ARVALID), and
+  up to 29 under engine load (mean 8.09), of which up to 26 are cycles in
+  which the port holds RREADY low while the vault presents RVALID and up
+  to 5 lie between the read's second vault beat and host RVALID. The
   full-size lines were not rerun with these terms.
 - The W-gap test fails at full size (`wgap`): three W beat slots were lost on one port on the merged RTL with the granule return buffer, and two on the RTL before this change. None is lost at four
   ports. The probable cause is the release path, about 15 cycles from the
@@ -305,8 +303,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- `mpim_vault_port.sv` (719 lines), `mpim_top.sv` (630) and
-  `mpim_host_write.sv` (609) are past the 600-line guide.
+- `mpim_top.sv` (630 lines) is past the 600-line guide.
 - The two-core CI time is not known. A run pinned to two cores of a
   machine at load average 21 to 35 had not finished its first steps after
   an hour. CI also exceeds its half-hour aim on eight cores (results
@@ -329,12 +326,14 @@ tests are also listed in `dv/tests/known_issues.txt`.
   no test bounds the lane-active figure of such streams. M44 makes
   LANES_OPERAND_WAIT count one cycle too many after reset, and no test
   reads that counter against an expected value after reset.
-- M20 is proved equivalent only under the rule that no host read piece
-  reaches a vault port in the first cycle after reset, which is read from
-  `mpim_host_read` and not proved itself. M21 is waived because the
-  specification gives only the one-eighth floor of the host share; a
-  saturated port with 64-B host writes, where a test might tell it apart,
-  has not been measured for either design.
+- Mutants M45 (a host read hold entry) and M46 (the vault port's engine R
+  skid) survive their drawn tests, `host_disjoint` and `host_write_share`,
+  which probably never hold a read or fill that skid. They are listed in
+  `dv/mutants/known_survivors.tsv`. The tests that would reach them were
+  not run against them.
+- M21 is waived because the specification gives only the one-eighth
+  floor of the host share; a saturated port with 64-B host writes, where
+  a test might tell it apart, has not been measured for either design.
 
 ## Layout
 
