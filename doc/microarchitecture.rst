@@ -619,7 +619,7 @@ conflict and still moves one beat per cycle.
 A burst whose first beat arrives while the return target waits takes the
 target and cuts through. Its first host beat leaves one cycle after the
 vault port takes its second vault beat, and an idle read with no hazard
-gains exactly four cycles. Other reads are written to the return RAM and
+gains three cycles. Other reads are written to the return RAM and
 leave about five cycles after their second beat. A target whose next
 granule is not complete, and has no half of it waiting at the port, gives
 way to a burst whose next beat is in the buffer, or to one whose first

@@ -252,8 +252,12 @@ tests are also listed in `dv/tests/known_issues.txt`.
   a held read and behind other IDs (2 from host AR to vault ARVALID), and
   up to 29 under engine load (mean 8.09), of which up to 26 are cycles in
   which the port holds RREADY low while the vault presents RVALID and up
-  to 5 lie between the read's second vault beat and host RVALID. The
-  full-size lines were not rerun with these terms.
+  to 5 lie between the read's second vault beat and host RVALID. A return
+  target that waits for its upper half gives way to a ready burst of
+  another ID, so a read whose upper half is late leaves through the return
+  RAM, 5 cycles after that half instead of 1 by cut-through, where a
+  target that stayed cost the other IDs up to 25 cycles. The full-size
+  lines were not rerun with these terms.
 - The W-gap test fails at full size (`wgap`): three W beat slots were lost on one port on the merged RTL with the granule return buffer, and two on the RTL before this change. None is lost at four
   ports. The probable cause is the release path, about 15 cycles from the
   last source R beat to WVALID, which at 32 ports has two more reduction
