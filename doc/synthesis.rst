@@ -50,7 +50,7 @@ once per port.
 ======================= ========= ======== ========================================
 Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
-``mpim_vault_port``     15,058    +334.7   vault R data to the host port's piece
+``mpim_vault_port``     16,515    +319.4   vault R ID to the host port's piece
 (one of 32)                                (input to output)
 ``mpim_host_port``      364,797   +65.5    host AW to host W ready (input to
                                            output), before the W streamer's

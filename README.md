@@ -183,7 +183,7 @@ netlists and timing models.
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
 | `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready, before the W streamer's single beat select | `make synth-mpim_host_port` |
-| `mpim_vault_port` (one of 32) | 15,058 | +334.7 | vault R to the host port's piece | `make synth-mpim_vault_port` |
+| `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
 | `mpim_fetch_walker` (one of 32) | 24,545 | +184.2 | entry run flag to the tag claim (input to output), on the merged RTL with the granule return buffer, whose walker files are those that land | `make synth-mpim_fetch_walker` |
