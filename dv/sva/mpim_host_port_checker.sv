@@ -2,9 +2,9 @@ module mpim_host_port_checker
   import mpim_pkg::*;
 #(
   parameter int unsigned NumPorts = DefNumPorts,
-  parameter int unsigned ReturnSlots = 32,
+  parameter int unsigned ReturnGranules = DefHostReturnGranules,
   parameter int unsigned WriteBursts = 16,
-  parameter int unsigned ReadBursts = 32,
+  parameter int unsigned ReadBursts = 128,
   parameter int unsigned QueueDepth = DefQueueDepth,
   parameter int unsigned HoldEntries = 4,
   parameter int unsigned HoldPieces = 4,
@@ -54,49 +54,59 @@ module mpim_host_port_checker
   input logic host_regs_hold_event_o,
 
   // hazard filter
-  input logic                                            racc_pop_pass,
-  input logic [         QueueDepth-1:0]                  racc_wait_dst,
-  input logic [        WriteBursts-1:0]                  racc_wait_write,
-  input logic                                            rhaz_valid_q,
-  input logic                                            rhaz_blocked_q,
-  input logic [         QueueDepth-1:0]                  rhaz_wait_dst_q,
-  input logic [        WriteBursts-1:0]                  rhaz_wait_write_q,
-  input logic                                            rhaz_fire,
-  input logic                                            rhaz_to_hold,
-  input logic                                            hold_release,
-  input logic [$clog2(HoldEntries)-1:0]                  hold_release_idx,
-  input logic [        HoldEntries-1:0]                  hold_valid_q,
-  input logic [        HoldEntries-1:0]                  hold_ready_q,
-  input logic [        HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
-  input logic [        HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
-  input logic                                            whaz_valid_q,
-  input logic                                            whaz_blocked_q,
-  input logic                                            whaz_fire,
-  input logic [         QueueDepth-1:0]                  whaz_wait_dst_q,
-  input logic [         QueueDepth-1:0]                  whaz_wait_src_q,
-  input logic [         ReadBursts-1:0]                  whaz_wait_read_q,
-  input logic [        WriteBursts-1:0]                  whaz_wait_write_q,
-  input logic                                            piece_valid_q,
-  input logic                                            piece_blocked_q,
-  input logic                                            park,
-  input logic                                            park_last,
-  input logic                                            park_waiting,
-  input logic                                            hold_fire,
-  input logic [         HoldPieces-1:0]                  piece_hold_valid_q,
-  input logic [         HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
-  input logic                                            write_b_load,
-  input logic [          WriteIdxW-1:0]                  write_b_idx,
-  input logic [         QueueDepth-1:0]                  hold_wait_dst,
-  input logic [         QueueDepth-1:0]                  hold_wait_src,
-  input logic [         ReadBursts-1:0]                  hold_wait_read,
-  input logic [        WriteBursts-1:0]                  hold_wait_write,
-  input logic [           NumPorts-1:0]                  skid_head_valid_q,
-  input logic [           NumPorts-1:0]                  skid_spare_valid_q,
-  input logic [           NumPorts-1:0]                  skid_pop,
-  input logic [         QueueDepth-1:0]                  cmd_dst_live,
-  input logic [         QueueDepth-1:0]                  cmd_src_live,
-  input logic [         ReadBursts-1:0]                  read_active,
-  input logic [        WriteBursts-1:0]                  write_active
+  input logic                                               racc_pop_pass,
+  input logic                                               racc_issue_ok,
+  input logic [            QueueDepth-1:0]                  racc_wait_dst,
+  input logic [           WriteBursts-1:0]                  racc_wait_write,
+  input logic                                               rhaz_valid_q,
+  input logic                                               rhaz_blocked_q,
+  input logic [            QueueDepth-1:0]                  rhaz_wait_dst_q,
+  input logic [           WriteBursts-1:0]                  rhaz_wait_write_q,
+  input logic                                               rhaz_fire,
+  input logic                                               rhaz_to_hold,
+  input logic                                               hold_release,
+  input logic [   $clog2(HoldEntries)-1:0]                  hold_release_idx,
+  input logic [           HoldEntries-1:0]                  hold_valid_q,
+  input logic [           HoldEntries-1:0]                  hold_ready_q,
+  input logic [           HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
+  input logic [           HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic                                               whaz_valid_q,
+  input logic                                               whaz_blocked_q,
+  input logic                                               whaz_fire,
+  input logic [            QueueDepth-1:0]                  whaz_wait_dst_q,
+  input logic [            QueueDepth-1:0]                  whaz_wait_src_q,
+  input logic [            ReadBursts-1:0]                  whaz_wait_read_q,
+  input logic [           WriteBursts-1:0]                  whaz_wait_write_q,
+  input logic                                               piece_valid_q,
+  input logic                                               piece_blocked_q,
+  input logic                                               park,
+  input logic                                               park_last,
+  input logic                                               park_waiting,
+  input logic                                               hold_fire,
+  input logic [            HoldPieces-1:0]                  piece_hold_valid_q,
+  input logic [            HoldPieces-1:0][  WriteIdxW-1:0] piece_hold_entry_q,
+  input logic                                               write_b_load,
+  input logic [             WriteIdxW-1:0]                  write_b_idx,
+  input logic [            QueueDepth-1:0]                  hold_wait_dst,
+  input logic [            QueueDepth-1:0]                  hold_wait_src,
+  input logic [            ReadBursts-1:0]                  hold_wait_read,
+  input logic [           WriteBursts-1:0]                  hold_wait_write,
+  input logic [              NumPorts-1:0]                  skid_head_valid_q,
+  input logic [              NumPorts-1:0]                  skid_spare_valid_q,
+  input logic [              NumPorts-1:0]                  skid_pop,
+  input logic                                               read_issue,
+  input logic [$clog2(ReturnGranules)-1:0]                  read_issue_gran,
+  input logic [                       2:0]                  read_issue_count,
+  input logic [    $clog2(ReadBursts)-1:0]                  read_issue_burst,
+  input logic                                               rbuf_launch,
+  input logic                                               rbuf_launch_err,
+  input logic [$clog2(ReturnGranules)-1:0]                  rbuf_launch_gran,
+  input logic [    $clog2(ReadBursts)-1:0]                  rbuf_launch_burst,
+  input logic                                               rbuf_launch_last,
+  input logic [            QueueDepth-1:0]                  cmd_dst_live,
+  input logic [            QueueDepth-1:0]                  cmd_src_live,
+  input logic [            ReadBursts-1:0]                  read_active,
+  input logic [           WriteBursts-1:0]                  write_active
 );
 
   localparam int unsigned NumPieces = 1 << HostPieceW;
@@ -170,13 +180,12 @@ module mpim_host_port_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni) park && !park_last);
   cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_fire && whaz_blocked_q);
 
-  // an access that overlaps nothing is never held
+  // an access that overlaps nothing and has no older read of its id left to issue is never held
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) |=>
+      racc_pop_pass && (racc_wait_dst == '0) && (racc_wait_write == '0) && racc_issue_ok |=>
       rhaz_valid_q && !rhaz_blocked_q);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rhaz_to_hold |-> (rhaz_wait_dst_q != '0) || (rhaz_wait_write_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rhaz_to_hold |-> rhaz_blocked_q);
 
   // a ready held read is released as soon as the issue stage is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -228,8 +237,18 @@ module mpim_host_port_checker
         ({1'b0, host_vp_aw_o[port].addr[7:5]} + {1'b0, host_vp_aw_o[port].len} < 4'd8));
   end
 
-  // return skids, the ready to a vault port falls only while its skid is full
+  // return skids, the ready to a vault port falls only while its skid is full, and
+  // rises at the first clock edge after reset
   logic [NumPorts-1:0][1:0] skid_count_q;
+  logic open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,35 +269,47 @@ module mpim_host_port_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         skid_pop[port] |-> skid_head_valid_q[port]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        host_vp_r_ready_o[port] == (skid_count_q[port] != 2'd2));
+        open_q |-> host_vp_r_ready_o[port] == (skid_count_q[port] != 2'd2));
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         vp_host_r_valid_i[port] && !host_vp_r_ready_o[port]);
   end
 
-  // one response per issued piece
-  logic [NumPieces-1:0] read_out_q;
-  logic [NumPieces-1:0][BeatIdxW:0] read_beats_q;
-  logic [NumPieces-1:0][BeatIdxW-1:0] read_len_q;
+  // one response per issued piece. A read piece is named by its first granule, which a later
+  // piece can take again once that granule's host beat has left, while the earlier piece still
+  // has beats due, so read beats are followed per granule.
+  localparam int unsigned GranW = $clog2(ReturnGranules);
+
+  function automatic logic [GranW-1:0] granule_of(piece_rdata_t beat);
+    return GranW'(beat.piece) + GranW'(beat.beat[BeatIdxW-1:1]);
+  endfunction
+
+  logic [ReturnGranules-1:0] gran_held_q;
+  logic [ReturnGranules-1:0][1:0] gran_due_q;
+  logic [ReturnGranules-1:0][BeatIdxW-1:0] gran_len_q;
   logic [NumPieces-1:0][NumPorts-1:0] write_out_q;
-  int unsigned read_pieces;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_out_q   <= '0;
-      read_beats_q <= '0;
-      write_out_q  <= '0;
+      gran_held_q <= '0;
+      gran_due_q  <= '0;
+      write_out_q <= '0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
           automatic host_piece_t piece = vp_host_r_i[port].piece;
-          assert (read_out_q[piece])
-          else $error("read data for piece %0d that is not outstanding", piece);
-          assert (vp_host_r_i[port].last == (read_beats_q[piece] == {1'b0, read_len_q[piece]}))
+          automatic logic [GranW-1:0] granule = granule_of(vp_host_r_i[port]);
+          assert (gran_held_q[granule] &&
+                  (gran_due_q[granule] == (vp_host_r_i[port].beat[0] ? 2'd1 : 2'd2)))
+          else
+            $error(
+                "read beat %0d of piece %0d not due at granule %0d",
+                vp_host_r_i[port].beat,
+                piece,
+                granule
+            );
+          assert (vp_host_r_i[port].last == (vp_host_r_i[port].beat == gran_len_q[granule]))
           else $error("read piece %0d last beat mismatch", piece);
-          read_beats_q[piece] <= read_beats_q[piece] + 1'b1;
-          if (vp_host_r_i[port].last) begin
-            read_out_q[piece] <= 1'b0;
-          end
+          gran_due_q[granule] <= gran_due_q[granule] - 1'b1;
         end
         if (vp_host_b_valid_i[port]) begin
           assert (write_out_q[vp_host_b_i[port].piece][port])
@@ -293,11 +324,19 @@ module mpim_host_port_checker
       end
       for (int port = 0; port < NumPorts; port++) begin
         if (host_vp_ar_valid_o[port] && vp_host_ar_ready_i[port]) begin
-          assert (!read_out_q[host_vp_ar_o[port].piece])
-          else $error("read piece %0d issued twice", host_vp_ar_o[port].piece);
-          read_out_q[host_vp_ar_o[port].piece]   <= 1'b1;
-          read_beats_q[host_vp_ar_o[port].piece] <= '0;
-          read_len_q[host_vp_ar_o[port].piece]   <= host_vp_ar_o[port].len;
+          for (int granule = 0; granule <= int'(host_vp_ar_o[port].len) / 2; granule++) begin
+            automatic logic [GranW-1:0] taken = GranW'(host_vp_ar_o[port].piece) + GranW'(granule);
+            assert (!gran_held_q[taken])
+            else
+              $error(
+                  "read piece %0d takes granule %0d, which is still held",
+                  host_vp_ar_o[port].piece,
+                  taken
+              );
+            gran_held_q[taken] <= 1'b1;
+            gran_due_q[taken]  <= 2'd2;
+            gran_len_q[taken]  <= host_vp_ar_o[port].len;
+          end
         end
         if (host_vp_aw_valid_o[port] && vp_host_aw_ready_i[port]) begin
           assert (!write_out_q[host_vp_aw_o[port].piece][port])
@@ -305,32 +344,108 @@ module mpim_host_port_checker
           write_out_q[host_vp_aw_o[port].piece][port] <= 1'b1;
         end
       end
+      if (rbuf_launch && !rbuf_launch_err) begin
+        assert (gran_held_q[rbuf_launch_gran] && (gran_due_q[rbuf_launch_gran] == '0))
+        else $error("granule %0d launched before both its vault beats arrived", rbuf_launch_gran);
+        gran_held_q[rbuf_launch_gran] <= 1'b0;
+      end
     end
   end
-
-  // return buffer never overflows
-  always_comb begin
-    read_pieces = 0;
-    for (int piece = 0; piece < NumPieces; piece++) begin
-      read_pieces += int'(read_out_q[piece]);
-    end
-  end
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_pieces <= ReturnSlots);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (host_vp_ar_valid_o != '0) |-> (host_vp_ar_o[0].piece < HostPieceW'(ReturnSlots)));
+      (host_vp_ar_valid_o != '0) |-> (int'(host_vp_ar_o[0].piece) < ReturnGranules));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (host_vp_aw_valid_o != '0) |-> (host_vp_aw_o[0].piece < HostPieceW'(WriteBursts)));
 
-  // r and b in acceptance order per id
+  // return buffer contents. Every granule leaves in the order its burst took it, and
+  // every host beat carries the two vault beats written to its granule. A cut-through
+  // beat is launched and taken in one cycle, so launches are queued first.
+
+  typedef struct {
+    logic [HostDataW-1:0] data;
+    logic err;
+    logic zero;
+  } host_beat_t;
+
+  logic [ReturnGranules-1:0][1:0][VaultDataW-1:0] gran_data;
+  logic [ReturnGranules-1:0][1:0] gran_err;
+  int unsigned burst_grans[ReadBursts][$];
+  host_beat_t beats_due[$];
+
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int burst = 0; burst < ReadBursts; burst++) begin
+        burst_grans[burst].delete();
+      end
+      beats_due.delete();
+    end else begin
+      if (rbuf_launch) begin
+        automatic host_beat_t due;
+        due.zero = rbuf_launch_err;
+        due.err  = 1'b0;
+        due.data = '0;
+        if (!rbuf_launch_err) begin
+          assert ((burst_grans[rbuf_launch_burst].size() != 0) &&
+                  (burst_grans[rbuf_launch_burst][0] == int'(rbuf_launch_gran)))
+          else
+            $error(
+                "granule %0d launched for burst %0d out of its order",
+                rbuf_launch_gran,
+                rbuf_launch_burst
+            );
+          if (burst_grans[rbuf_launch_burst].size() != 0) begin
+            void'(burst_grans[rbuf_launch_burst].pop_front());
+          end
+          if (rbuf_launch_last) begin
+            assert (burst_grans[rbuf_launch_burst].size() == 0)
+            else $error("burst %0d ended with granules left", rbuf_launch_burst);
+          end
+          due.data = {gran_data[rbuf_launch_gran][1], gran_data[rbuf_launch_gran][0]};
+          due.err  = gran_err[rbuf_launch_gran] != '0;
+        end
+        beats_due.push_back(due);
+      end
+      if (host_r_valid_o && host_r_ready_i) begin
+        assert (beats_due.size() != 0)
+        else $error("host r beat that the return buffer never launched");
+        if (beats_due.size() != 0) begin
+          automatic host_beat_t due = beats_due.pop_front();
+          assert (due.zero || (host_r_o.data == due.data))
+          else
+            $error(
+                "host r data of id %0d differs from the vault beats of its granule", host_r_o.id
+            );
+          assert ((host_r_o.resp == AxiRespSlvErr) == (due.zero || due.err))
+          else $error("host r resp of id %0d differs from its vault beats", host_r_o.id);
+        end
+      end
+      if (read_issue) begin
+        for (int granule = 0; granule < int'(read_issue_count); granule++) begin
+          burst_grans[read_issue_burst].push_back(
+              (int'(read_issue_gran) + granule) % ReturnGranules);
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  always_ff @(posedge clk_i) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (vp_host_r_valid_i[port] && host_vp_r_ready_o[port]) begin
+        automatic logic [GranW-1:0] granule = granule_of(vp_host_r_i[port]);
+        gran_data[granule][vp_host_r_i[port].beat[0]] <= vp_host_r_i[port].data;
+        gran_err[granule][vp_host_r_i[port].beat[0]]  <= vp_host_r_i[port].err;
+      end
+    end
+  end
+
+  // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
   logic write_done_id[NumIds][$];
   logic [HostIdW-1:0] write_data_id[$];
-  logic r_open_q;
-  logic [HostIdW-1:0] r_open_id_q;
 
   // queues of the id order model are updated in place
   /* verilator lint_off BLKSEQ */
@@ -342,11 +457,8 @@ module mpim_host_port_checker
         read_beat_id[id] = 0;
       end
       write_data_id.delete();
-      r_open_q <= 1'b0;
     end else begin
       if (host_r_valid_o && host_r_ready_i) begin
-        assert (!r_open_q || (host_r_o.id == r_open_id_q))
-        else $error("r bursts interleaved");
         assert (read_len_id[host_r_o.id].size() != 0)
         else $error("r for id %0d without an outstanding read", host_r_o.id);
         if (read_len_id[host_r_o.id].size() != 0) begin
@@ -358,8 +470,6 @@ module mpim_host_port_checker
             read_beat_id[host_r_o.id] = 0;
           end
         end
-        r_open_q <= !host_r_o.last;
-        r_open_id_q <= host_r_o.id;
       end
       if (host_b_valid_o && host_b_ready_i) begin
         assert ((write_done_id[host_b_o.id].size() != 0) && write_done_id[host_b_o.id][0])
@@ -392,13 +502,15 @@ endmodule
 
 bind mpim_host_port mpim_host_port_checker #(
   .NumPorts(NumPorts),
-  .ReturnSlots(ReturnSlots),
+  .ReturnGranules(ReturnGranules),
   .WriteBursts(WriteBursts),
   .ReadBursts(ReadBursts),
   .QueueDepth(QueueDepth),
   .HoldEntries(HoldEntries)
 ) u_checker (
   .*,
+  .racc_pop_pass(u_read.racc_pop_pass),
+  .racc_issue_ok(u_read.racc_issue_ok),
   .rhaz_valid_q(u_read.rhaz_valid_q),
   .rhaz_blocked_q(u_read.rhaz_blocked_q),
   .rhaz_wait_dst_q(u_read.rhaz_wait_dst_q),
@@ -434,5 +546,14 @@ bind mpim_host_port mpim_host_port_checker #(
   .hold_wait_write(u_write.u_hold.wait_write_q[u_write.u_hold.offer_idx]),
   .skid_head_valid_q(u_rbuf.u_store.skid_head_valid_q),
   .skid_spare_valid_q(u_rbuf.u_store.skid_spare_valid_q),
-  .skid_pop(u_rbuf.u_store.skid_pop)
+  .skid_pop(u_rbuf.u_store.skid_pop),
+  .read_issue(u_read.issue_o),
+  .read_issue_gran(u_read.issue_gran_o),
+  .read_issue_count(u_read.rhaz_beats),
+  .read_issue_burst(u_read.issue_burst_o),
+  .rbuf_launch(u_rbuf.launch),
+  .rbuf_launch_err(u_rbuf.tgt_err_q),
+  .rbuf_launch_gran(u_rbuf.tgt_gran_q),
+  .rbuf_launch_burst(u_rbuf.tgt_burst_q),
+  .rbuf_launch_last(u_rbuf.tgt_left_q == '0)
 );
