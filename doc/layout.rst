@@ -33,15 +33,25 @@ removal at every flop.
 Hold repair
 -----------
 
-The minimum input delay of the SDC (2% of the period) credits no clock
-latency at the driving flop, while the capturing flop sits behind the
-unit's own clock tree. Every registered input therefore misses hold at BC
-by about the insertion delay of the tree (about 95 ps in
-``mpim_vault_port``) until buffers are added in front of it. The flow
-stops hold repair once the buffers it adds reach a fifth of the design,
-which is too few for a unit with a wide registered interface, so
-``syn/pnr_cts.tcl`` repeats the repair after clock-tree synthesis with no
-such cap. The hold buffers are counted in the cell figures below.
+A partner flop sits on the same balanced clock tree as the unit's own
+flops, so its clock arrives one insertion delay after the ideal edge. The
+minimum input delay of the SDC is therefore that latency (taken as 6% of
+the period, about the insertion delay of ``mpim_vault_port``'s tree at BC)
+plus a clock-to-q, and the minimum output delay holds the partner's hold
+time behind the same latency. Without the latency on the inputs, every
+registered input missed hold at BC by about the insertion delay, and the
+vault port needed 6,884 hold buffers (29% of its cells). The maximum
+delays keep the 30% budgets of synthesis.
+
+The flow stops hold repair once the buffers it adds reach a fifth of the
+design, so ``syn/pnr_cts.tcl`` repeats the repair after clock-tree
+synthesis with no such cap. The hold buffers are counted in the cell
+figures below.
+
+A unit whose pins need more die edge than its cells give at the default
+45% utilization is placed at a lower one in ``syn/config.mk``
+(``mpim_regs`` at 25%, because its region table puts 5,545 pins on the
+edge).
 
 Check
 -----
@@ -61,38 +71,31 @@ The flow leaves its results, reports and logs under
 Results
 -------
 
-No unit has completed the flow yet. The first run (``make pnr
-UNIT=mpim_vault_port``, default parameters) was made on the vault port
-before its reset-flop change and was stopped in detailed routing, in the
-second router iteration with 3,339 violations left at its midpoint. The slack below was read after global routing, with
-parasitics estimated from the global routes rather than extracted, so it
-is not a sign-off figure. Slack is in ps.
+Slack is in ps, from ``make pnr-check`` on the routed design with the
+parasitics extracted by the flow. Cells and area leave out filler, decap
+and tap cells.
 
-============================ ==================
-Figure                       ``mpim_vault_port``
-============================ ==================
-Cells after flow synthesis   15,100
-Cells after global routing   23,484
-Hold buffers                 6,884
-Cell area                    2,769.5 um2
-WC setup slack               +136.9
-WC hold slack                +42.9
-BC setup slack               +418.4
-BC hold slack                +15.4
-Router violations            4,244 after the first iteration
-Time to global routing       43 min
-Peak memory                  4.8 GB (detailed routing)
-============================ ==================
+=================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
+Unit                Parameters Cells   Area   DRC   WC setup WC hold  BC setup BC hold  Flow time, memory
+                                       (um2)
+=================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
+``mpim_vault_port`` default    16,824  2,284  0     +201.9   +31.9    +474.7   +29.5    148 min, 4.4 GB
+=================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
 
-The worst WC setup path runs from ``rst_ni`` to ``vp_host_ar_ready_o``
-(input to output), because the reset gates the port's ready. The hold
-buffers are about 29% of the cells. Without the repair of
-``syn/pnr_cts.tcl`` the flow stopped at 3,472 buffers with -92.2 ps of
-hold slack left. The times were measured on a machine shared with other
-jobs (load average about 30 on eight cores), where the detailed router took
-about 40 minutes per iteration.
+The vault port run passes every check of ``syn/pnr_check.sh``, with every
+net routed. It was made on the vault port before its split into
+``mpim_vault_port_ar`` and ``mpim_vault_port_tags`` and before the reset
+flops of its readies and valids, so it is not a run of the RTL that
+lands, and the detailed router took most of its time on a machine shared
+with other jobs (load average 20 to 30 on eight cores). Clock-tree
+synthesis added 224 hold buffers.
 
-No other unit and no reduced-size run has been laid out.
+The first run of ``mpim_regs`` stopped at pin placement (5,545 pins
+against 4,452 places at 45% utilization). It has not been run again at
+25%. A run of ``mpim_lanes_fma`` (default parameters) reached detailed
+routing and was stopped there, so it has no figures. No other unit has
+been laid out, so most RTL files of the full build have not yet been
+through a layout.
 
 Gate-level check
 ----------------

@@ -34,7 +34,11 @@ What the current RTL does, as exercised by the tests listed below:
 
 - Host pass-through: INCR bursts of 64-byte beats split at sector
   boundaries onto the vault ports, responses in order per AXI ID, SLVERR
-  for illegal bursts and aperture misuse.
+  for illegal bursts and aperture misuse. Read data returns through a
+  buffer of 64-B granules (256 by default, `HostReturnGranules`) reserved
+  per sector piece when the piece is issued, so a read longer than the
+  buffer streams through it, with read bursts of different IDs
+  interleaved on R and the oldest read of an ID cutting through.
 - Hazard filter: every host access is checked against every earlier
   command's ranges and every earlier host access in flight. Reads that must
   wait go to a four-entry hold table, and the sector pieces of a write that
@@ -212,22 +216,25 @@ tests are also listed in `dv/tests/known_issues.txt`.
   whole-sector result in any bank, but the RTL links only when the
   producer's result lies in the reader's bank. Other sources wait until
   the producer is data-complete and read memory, which is correct but
-  costs a vault round trip per dependent command. `cross_bank_link`
-  expects those links and fails on the read counts only (listed). Its
-  image and records match. `forward_link`, `lane_link` and the predictor
-  of `random_chain` still expect vault reads where the producer's result
-  lies in another bank, so they must change when cross-bank links are
-  built. There is no registered link network between walkers and other
-  banks, and the link cap does not count link uses (AR5), which matters
-  only once links reach other banks.
+  costs a vault round trip per dependent command. The link tests predict
+  the links of the specification, so `cross_bank_link`, `forward_link`,
+  `link_flush`, `reserve_links` and the round of `lane_link` whose
+  producer lies in another bank fail on read counts or on a missing link
+  (listed), while their images and records match. There is no registered
+  link network between walkers and other banks, and the link cap does not
+  count link uses (AR5), which matters only once links reach other banks.
+  A link is answered two cycles after the walker decides, which relies on
+  a queue entry not being reused within that window; the accept pipeline
+  makes that impossible, but no assertion checks it.
 - A linked source B congruent with source A modulo 8 KiB is issued to the
   lanes as a split sector (review row LB1), which costs one issue cycle
   per sector. A stream of such dependent operations therefore runs at
   half the lane rate. No target covers dependent streams.
 - `reserve_links` builds the AR5 deadlock case as far as the ports allow
   (at most 30 of the 32 slots of bank 0 can be linked with the "only
-  queued writer" rule) and passes on this RTL, which cannot link across
-  banks, so it does not yet exercise the cap on link uses per bank.
+  queued writer" rule). Every reader sector lies on another port than its
+  producer's slot, so on this RTL none links and the line fails (listed);
+  it does not yet exercise the cap on link uses per bank.
 - `link_b_error` passes on this RTL, because a reader that waits for the
   faulting producer is cancelled before it reads, exactly like one that
   linked, so the test cannot tell a link from a wait. `reserve_links`
@@ -257,19 +264,20 @@ tests are also listed in `dv/tests/known_issues.txt`.
   port. `reset_traffic` tops every port up with 64-B host reads and counts
   at the assertion of reset. It passes at four ports, with 32 reads on
   every port, and has not been run at full size on the granule buffer.
-- The host-latency target is missed under load. The added latency is the
-  sum of a request, a back-pressure and a response term
-  (`doc/interface.rst`). At four ports (`host_latency_phases` on
-  `intmove4`) a 64-B host read with no hazard gains 3 cycles idle, behind
-  a held read and behind other IDs (2 from host AR to vault ARVALID), and
-  up to 29 under engine load (mean 8.09), of which up to 26 are cycles in
-  which the port holds RREADY low while the vault presents RVALID and up
-  to 5 lie between the read's second vault beat and host RVALID. A return
-  target that waits for its upper half gives way to a ready burst of
-  another ID, so a read whose upper half is late leaves through the return
-  RAM, 5 cycles after that half instead of 1 by cut-through, where a
-  target that stayed cost the other IDs up to 25 cycles. The full-size
-  lines were not rerun with these terms.
+- The host-latency target is missed under load and behind other IDs. The
+  added latency is the sum of a request, a back-pressure and a response
+  term (`doc/interface.rst`). At four ports (`host_latency_phases` on
+  `intmove4`, whose engine load lasts until the last measured read
+  returns) a 64-B host read with no hazard gains 3 cycles idle and behind
+  a held read (2 from host AR to vault ARVALID), up to 7 behind reads of
+  other IDs, and up to 62 under engine load, almost all of them cycles in
+  which the port holds RREADY low while the vault presents RVALID. The
+  loaded figures are the same read by read on the earlier return buffer.
+  A return target that waits for its upper half gives way to a ready
+  burst of another ID, so a read whose upper half is late leaves through
+  the return RAM, 5 cycles after that half instead of 1 by cut-through,
+  where a target that stayed cost the other IDs up to 25 cycles. The
+  full-size line was not rerun on this RTL.
 - The W-gap test fails at full size (`wgap`): three W beat slots were lost on one port on the merged RTL with the granule return buffer, and two on the RTL before this change. None is lost at four
   ports. The probable cause is the release path, about 15 cycles from the
   last source R beat to WVALID, which at 32 ports has two more reduction
