@@ -464,7 +464,7 @@ channel, and reads of one ID are issued in arrival order.
      - Sixteen 33-sector COPYs fill bank 0, reserve included. A one-sector COPY R, now the oldest command still allocating, waits for a bank-0 slot while nine younger COPYs on ports 1 to 16 link into every bank-0 slot. R never gets a slot, the frontier stops at R and the engine hangs.
      - high (deadlock)
      - The cap on slots held for commands younger than the oldest one still allocating counts link uses and is enforced by the bank that holds the slot, whichever walker asks. Links across banks are not built yet, so today no walker can link into another port's bank.
-     - ``reserve_links`` (passes at full size on the RTL without cross-bank links, so it does not yet reach the case). The pipeline model leaves out links to another bank.
+     - ``reserve_links`` (fails at full size, listed, because without cross-bank links no reader links, so it does not yet reach the case). The pipeline model takes the check and the cap in the bank that holds the slot, and its script 6 is this case at two slots per bank (``make model-pipe-scripts``: with the cap tested in the walker's bank the engine is stuck).
    * - AR6
      - A 16 KiB host read needs 256 granules, and reserving the whole read at accept never succeeds with fewer, so the host AR channel hangs. At eight ports the 64-B budget had no margin.
      - high (hang)

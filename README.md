@@ -94,7 +94,7 @@ reads memory. See the known issues.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys reads each build: no latch, undriven or multiply driven net per module, and no combinational loop in the flattened block at four ports |
+| `make elab` | Yosys reads each build: no latch, undriven or multiply driven net per module, and no combinational loop in the flattened block at four ports; the modules instanced once per port (`syn/elab.sh` names them) are read once per parameter set |
 | `make formal` | bounded proofs of the sequencer and one vault port with SymbiYosys at four ports and four queue entries |
 | `make formal-engine` | bounded proofs of the assembled engine (sequencer, fetch, operand buffer, writeback and four vault ports, COPY and FILL) with `abc bmc3`, outside CI; undecided at the depths set (known issues) |
 | `make test` | model self-check, one seed each of the sequencer, operand-buffer and FMA testbenches, and the `ci` tier of `dv/tests/tests.txt` (the four-port tests); ends with `N passed, N failed` |
@@ -120,7 +120,7 @@ CI runs `.ci/run` in a fresh clone with an empty home folder. Lint, elab
 and formal run beside `make test` followed by `make coverage-report`. With
 six or more cores `make mutants` runs beside them as well, and the two
 lint runs and the four Yosys runs of elab run in parallel. With fewer cores
-the mutants start when `make coverage-report` ends. Each step's wall time
+the mutants start when lint, elab and formal end. Each step's wall time
 and processor time are printed with the totals and the load average. Mutant copies keep their mutated modules as separate
 classes and skip the precompiled header, so that ccache serves all but a
 few files of each copy. The four-port builds are compiled
@@ -141,47 +141,48 @@ and the tests in `doc/test_plan.rst`.
 ## Measured results
 
 The figures below were measured on the RTL that lands, except where a row
-says otherwise. The CI figures come from one run of `.ci/run` on a clone
-of the landed RTL before its last documentation changes, on eight cores
-(load average 8 to 17). That run reused the four-port testbench builds
-and the compiler cache of an interrupted run in the same clone, so its
-step times are not those of a fresh clone.
+says otherwise. The CI figures come from one run of `.ci/run` on a fresh
+clone of the landed RTL before its last documentation and known-issue
+changes, on eight cores shared with other jobs (load average 7 to 39).
 
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the four-port lines: 55 passed, 7 failed, every failure a listed link line, before source B links were built. With source B links, the 58 four-port lines of the ci tier were run without coverage: 56 pass and `cross_bank_link` fails in both four-port builds (listed), and `random_chain` seeds 2 and 3 of the full tier pass. `make test` itself, with its coverage builds and the model self-check, has not run on this RTL | `make test` |
-| Coverage of the four-port runs, merged | 99.3% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | no full-size line was run on the landed RTL. On the merged RTL that still carried the granule return buffer `target_lanes` 1 and 2, `target_copy`, `lane_clash`, `target_host_share` 1 and `target_host_share_ports` 1 passed, and `wgap`, `reset_traffic` 1 and 3, `cross_bank_link` and, through that buffer, `target_host_share` 2 and `target_host_share_ports` 2 failed | `make test-full` |
+| CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
+| Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| Full-size tests | 24 chosen lines on the RTL that lands: `target_lanes` 1 and 2, `target_copy`, `target_host_share` 1 and 2, `target_host_share_ports` 1 and 2, `passthrough`, `lane_clash`, `shared_source`, `forward_hold`, `random_chain` 1, `host_multi_id` on both builds and `host_long_read` pass; `host_latency_phases`, `target_host_latency`, `wgap`, `reset_traffic` 1, 2 and 4 and the round of `lane_link` whose producer lies in another bank fail (listed); `random_chain` 2 and `reset_traffic` 3 did not finish before landing. The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: on the RTL with the return slots of 256 B, 26 killed, M20 proved equivalent by eqy, M12 and M21 waived with their reasons, M43 and M44 survive (known survivors). M17 and M20 left the table with the granule return buffer, and M45 and M46, drawn in their place, survive their tests (known survivors); the other rows were not rerun on this RTL | `make mutants` |
-| CI time | 1,244 s on eight cores with 6,782 s of processor time (lint 389 s, elab 521 s, formal 182 s, tests 678 s, mutants 1,244 s), with the four-port builds reused from an interrupted run; the two-core time is not known | `.ci/run` |
+| Mutants | 30 rows of deliberate test bugs: 24 killed, M12 and M21 waived with their reasons, M43, M44, M45 and M46 survive their tests (known survivors, with reasons in `dv/mutants/known_survivors.tsv`); M17 and M20 left the table when the granule return buffer removed their lines, and M45 and M46 were drawn in their place | `make mutants` |
+| CI time | eight cores, shared: lint 3,049 s, elab 2,141 s, formal 371 s, tests 4,038 s, mutants 4,297 s beside them; passed in 4,297 s with 11,271 s of processor time. Two cores (`taskset -c 0,1`, on the RTL before the merge of this round's work, at load average 13 to 31 with 23 to 33 GB of swap in use): passed in 10,370 s with 10,535 s of processor time (lint 710 s, elab 389 s, formal 479 s, tests 5,126 s, mutants 3,827 s of processor time), over the one-hour aim even on processor time alone | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 
 The four performance targets of `doc/interface.rst` were measured by the
-top-level tests at full size (`make test-full`) on the landed RTL, except
+top-level tests at full size (`make test-full` lines) on the RTL that
+lands (the merge of the forwarding, host-port and W-gap work), except
 where a row says otherwise. Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 95.4% (83.0% to the last record), on the merged RTL with the granule return buffer that was then taken out; the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 94.3% (81.4% to the last record), on the same RTL | at least 90% | `target_lanes` seed 2 |
-| Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record), on the same RTL | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard, idle, behind a held read and behind other IDs | 3 cycles (2 + 0 + 1), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
-| Added latency of a host read with no hazard, under load | up to 29 cycles, mean 8.09 (back-pressure term up to 26, response term up to 5), at four ports | at most 4 | `host_latency_phases` on `intmove4` |
-| Host share of a port's data beats, 64-B accesses over eight ports | 6.0% on the return slots of 256 B, 16.3% on the first granule buffer | at least 12.5% | `target_host_share` seed 1 |
-| Host share of a port's data beats, 256-B accesses over eight ports | 15.5% on the return slots of 256 B | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 24.5% and 33.1% on the return slots of 256 B; 38.3% and 45.1% with 256-B accesses at four ports (seeds 2 and 3) on this RTL | at least 12.5% | `target_host_share_ports` |
-| Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 10.4 and 28.7 B per cycle on the return slots of 256 B, 30.7 B per cycle with 64-B reads on the first granule buffer | none specified | `passthrough` |
-| W beat slots lost between due sectors, zero-latency copy stream | 3 on one port, on the merged RTL with the granule return buffer; 2 on the RTL before this change | 0 | `wgap` |
-| W beat slots lost between due sectors, zero-latency stream of 2 KiB copies at four ports | 32 | 0 | `wgap` on `full4` with `+WGAP_BYTES=2048` |
-| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0%, on the merged RTL with the granule return buffer | none specified | `lane_clash` |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 95.4% (83.0% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 94.3% (81.4% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record) | at least 85% | `target_copy` |
+| Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, under engine load | up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`); up to 9 in `target_host_latency`; up to 62 at four ports, where the load is heavier per port (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
+| Added latency of a host read with no hazard, behind reads of other IDs | up to 7 cycles, mean 4.0 | at most 4 | `host_latency_phases` |
+| Host share of a port's data beats, 64-B accesses over eight ports | 16.9% | at least 12.5% | `target_host_share` seed 1 |
+| Host share of a port's data beats, 256-B accesses over eight ports | 19.7% | at least 12.5% | `target_host_share` seed 2 |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3% | at least 12.5% | `target_host_share_ports` |
+| Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 33.4 and 37.0 B per cycle | none specified | `passthrough` |
+| W beat slots lost between due sectors, zero-latency copy stream | 3 on vault 18 | 0 | `wgap` |
+| W beat slots lost between due sectors, zero-latency stream of 2 KiB copies at four ports | 32, on the RTL before the merge of the forwarding and host-port work | 0 | `wgap` on `full4` with `+WGAP_BYTES=2048` |
+| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0% | none specified | `lane_clash` |
+| Lanes active, E = D × D with both sources linked to one producer slot | 57.1% (256 of 1,536 source sectors read from the vault) | none specified | `shared_source` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
 described in `doc/synthesis.rst`. A unit built from parts takes the parts'
@@ -252,18 +253,17 @@ tests are also listed in `dv/tests/known_issues.txt`.
   another burst kept a stale burst index on its granule, and a later pick
   of that granule sent it for the wrong burst. The host port checker now
   follows the granules of every burst and compares each host R beat with
-  the vault beats written to its granule. With the fix,
-  `target_host_share_ports` with 256-B reads passes at four ports (seeds 2
-  and 3), where the first version failed all three seeds tried. The
-  full-size host lines have not been run on this RTL. The first version
-  measured 16.3% for 64-B host accesses spread over eight ports
-  (`target_host_share` seed 1, against 12.5%) and 30.7 B per cycle for
-  64-B pass-through reads.
+  the vault beats written to its granule, and `host_multi_id` (many IDs,
+  reads of 64 B to 16 KiB under engine load) caught the first version at
+  four ports on every seed tried. Both pass on the landed RTL, at four
+  ports and at full size.
 - Thirty-two reads outstanding on every port at once, a corner case of the
-  requirements, need ENGINE_READ_TAGS at 32 and two host pieces on every
-  port. `reset_traffic` tops every port up with 64-B host reads and counts
-  at the assertion of reset. It passes at four ports, with 32 reads on
-  every port, and has not been run at full size on the granule buffer.
+  requirements, are reached at four ports but not at full size.
+  `reset_traffic` sets ENGINE_READ_TAGS to 32, tops every port up with
+  64-B host reads and counts at the assertion of reset. At full size 1 of
+  32 ports (seed 1) and 20 and 19 (intmove, seeds 2 and 4) had 32 reads;
+  the fewest had 26 engine reads and no host read. Why the host reads do
+  not reach that port was not analysed.
 - The host-latency target is missed under load and behind other IDs. The
   added latency is the sum of a request, a back-pressure and a response
   term (`doc/interface.rst`). At four ports (`host_latency_phases` on
@@ -276,68 +276,51 @@ tests are also listed in `dv/tests/known_issues.txt`.
   A return target that waits for its upper half gives way to a ready
   burst of another ID, so a read whose upper half is late leaves through
   the return RAM, 5 cycles after that half instead of 1 by cut-through,
-  where a target that stayed cost the other IDs up to 25 cycles. The
-  full-size line was not rerun on this RTL.
-- The W-gap test fails at full size (`wgap`): three W beat slots were lost on one port on the merged RTL with the granule return buffer, and two on the RTL before this change. None is lost at four
-  ports. The probable cause is the release path, about 15 cycles from the
-  last source R beat to WVALID, which at 32 ports has two more reduction
-  register levels in the fetch. Decoding the release pointer in the
-  writeback without a register missed timing (-264.9 ps in a four-port
-  synthesis) and was withdrawn. A release frontier one stage shorter made
-  the sequencer testbench's producer assertion fail (small configuration,
-  behind other IDs, up to 5 behind a held read (host AR to vault ARVALID
-  up to 4, waiting for a descriptor ahead of it to reach the sequencer),
-  and up to 28 under engine load (mean 9.06), of which up to 25 are cycles
-  in which the port holds RREADY low while the vault presents RVALID. The
-  full-size lines were not rerun with these terms.
-  since) and at four ports with 2 KiB copies (`wgap` on `full4` with
-  `+WGAP_BYTES=2048`, 32 slots lost), which give every port two sectors
-  per command as 16 KiB copies do at full size. A trace of the four-port
-  run puts every late burst behind the buffer reads of its own sector. The
-  writeback starts reading a sector 7 to 40 cycles after the sector's last
-  R beat, the eight reads are granted 10 to 16 cycles later, and the AW
-  waits for all of them, so WVALID rose 20 to 34 cycles after the burst
-  was due against 16 allowed. The release reached the writeback 11 cycles
-  after the last R beat of every command, so these slots are lost in
-  the data path and not in the release path. At full size the fetch
-  reduction adds two register levels to the release path (counted from
-  the RTL). Which path lost the two full-size slots was not measured,
-  because no full-size run could be made. With 16 KiB copies at four
-  ports no slot is lost. A release frontier two cycles shorter (the
-  blocking entries registered once and the first of them found in the
-  next cycle) brought the release to the writeback 9 cycles after the
-  last R beat, but the four-port line then lost 65 slots, all of them
-  still behind the sector's own reads, so it was not kept. That frontier
-  passed the sequencer testbench (three configurations, seeds 1 to 3, and
-  seeds 4 to 11 in the small one) and the seven sequencer proofs, and was
-  not synthesized. An earlier frontier one stage shorter made the
-  sequencer testbench's producer assertion fail (small configuration,
-  seed 3: a recorded producer that is not the only running writer), which
-  was reverted and not analysed further. Decoding the release pointer in
-  the writeback without a register missed timing (-264.9 ps in a
-  four-port synthesis) and was withdrawn.
-- The whole operand buffer and the lanes have not been synthesized since
-  the lanes began placing their own buffer accesses
-  (`make synth-mpim_opbuf`, `make synth-mpim_lanes`), so whether the
-  -430.2 ps path is gone is not measured. The writeback read ready of the
-  whole buffer failed by 185.9 ps in an earlier trial of registered lane
-  readies and is unchanged. One bank now meets timing with 131.4 ps
-  to spare (`make synth-mpim_opbuf_bank`), since the link check reads a
-  registered copy of the request. The block runs
-  (`make synth-mpim_full`, `make synth-mpim_intmove`) have not run to the
-  end.
+  where a target that stayed cost the other IDs up to 25 cycles. At full
+  size the same test gives 3 cycles idle and behind a held read, and up
+  to 7 under load (mean 3.53) and behind other IDs (mean 4.0);
+  `target_host_latency` gives up to 9 under load.
+- The W-gap test fails at full size (`wgap`, 3 slots lost on vault 18)
+  and at four ports with 2 KiB copies (`wgap` on `full4` with
+  `+WGAP_BYTES=2048`, 32 slots lost on the RTL before the merge of this
+  round's work), which give every port two sectors per command as 16 KiB
+  copies do at full size. A trace of the four-port run puts every late
+  burst behind the buffer reads of its own sector. The writeback starts
+  reading a sector 7 to 40 cycles after the sector's last R beat, the
+  eight reads are granted 10 to 16 cycles later, and the AW waits for all
+  of them, so WVALID rose 20 to 34 cycles after the burst was due against
+  16 allowed. The release reached the writeback 11 cycles after the last
+  R beat of every command, so these slots are lost in the data path and
+  not in the release path. Which path loses the full-size slots was not
+  traced. With 16 KiB copies at four ports no slot is lost. A release
+  frontier two cycles shorter brought the release to the writeback 9
+  cycles after the last R beat, but the four-port line then lost 65
+  slots, all still behind the sector's own reads, so it was not kept.
+  Decoding the release pointer in the writeback without a register missed
+  timing (-264.9 ps in a four-port synthesis) and was withdrawn.
+- Synthesis is incomplete. The whole operand buffer, the lanes, the
+  fetch, the writeback and the sequencer have not been synthesized on the
+  RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
+  `make synth-mpim_fetch`, `make synth-mpim_writeback`,
+  `make synth-mpim_sequencer`), so their rows in the table come from
+  earlier RTL, and whether the -430.2 ps path of the whole buffer is gone
+  is not measured. One bank meets timing with 131.4 ps to spare and one
+  fetch walker with 248.5 ps. The lanes' issue check is deeper since
+  source B links (checks for the current and the next cycle) and has not
+  been timed. The block runs (`make synth-mpim_full`,
+  `make synth-mpim_intmove`) have not run to the end.
 - In the four-port builds a command meets its own bank every four sectors,
   so the lanes' issue stage inserts a bubble about every fourth sector.
   This does not happen at full size.
-- No unit has completed `make pnr`. The vault port run was stopped in
-  detailed routing (3,339 router violations at the midpoint of its second
-  iteration). After global routing, with estimated parasitics, it had
-  +136.9 ps setup and +15.4 ps hold slack at the worst corner. Every
-  registered input needs hold buffers, because the SDC's minimum input
-  delay gives no credit for the driving flop's clock delay (6,884 buffers,
-  29% of the vault port's cells), and `syn/pnr_cts.tcl` lifts the flow's
-  cap on hold buffers for that. The other units, the reduced-size runs and
-  the gate-level check (`make pnr-gate`) have not been run.
+- Only one layout has completed. `make pnr UNIT=mpim_vault_port` passes
+  every check (`doc/layout.rst`), but it was run on the vault port before
+  its split and its reset flops, so no layout of the landed RTL exists.
+  `mpim_regs` stopped at pin placement at the default utilization and was
+  not run again at the lower one now in `syn/config.mk`, a run of
+  `mpim_lanes_fma` was stopped in detailed routing, and every other unit
+  and the reduced-size runs have not been laid out. The gate-level check
+  (`make pnr-gate`) was started and stopped during the synthesis of its
+  netlist, so it has not run.
 - The engine-level proofs are undecided (`make formal-engine`, outside
   CI): `abc bmc3` found no complete four-sector COPY in 52 steps, and the
   safety task reached step 15 without a violation, short of one complete
@@ -356,13 +339,22 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
   few cycles after the host port accepts the descriptor, not at the host
   port's acceptance.
-- `mpim_top.sv` (630 lines) is past the 600-line guide.
-- The two-core CI time is not known. A run pinned to two cores of a
-  machine at load average 21 to 35 had not finished its first steps after
-  an hour. CI also exceeds its half-hour aim on eight cores (results
-  table). Only small cuts landed: the sequencer mutant rows run on the
-  four-entry testbench, and with fewer than six cores the mutants wait for
-  the tests so that three builds are never compiled at once.
+- `mpim_top.sv` (630 lines, most of them declarations and port lists) and
+  `mpim_host_rbuf.sv` (614 lines) are past the 600-line guide.
+- CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
+  RTL before this round's merge, `.ci/run` passed in 10,370 s with 10,535 s
+  of processor time, so even with both cores busy throughout it needs
+  about 88 minutes against the one-hour aim. The tests (5,126 s of
+  processor time, most of it the four-port coverage builds at -O0) and the
+  mutants (3,827 s, whose baseline is built without a precompiled header)
+  are the long poles. Elab now reads the modules instanced once per port
+  once per parameter set (full-size block 54 to 84 s of user time, from
+  307 s), and the mutant rows of unit testbenches build with the compiler
+  cache (6 to 48 s, from 255 to 300 s). On eight shared cores the last run
+  took more than an hour.
+- Elab did not flag a variable left undriven by a deleted `assign` in a
+  probe of the new elab script. Whether the earlier flow flagged it was
+  not checked.
 - CI leaves the full-size simulations, the target measurements among
   them, to `make test-full`, and checks the shipped sizes by lint and elab
   only. The `intmove` full-size lines were not rerun on this RTL.
@@ -373,7 +365,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (780 to 2,400 engine beats per port over the seeds tried), because the
   pacing of its copy stream counts queued host writes as possible
   descriptors.
-- Mutants M43 and M44, drawn this round for the lanes' issue stage, survive
+- Mutants M43 and M44, drawn for the lanes' issue stage, survive
   and are listed in `dv/mutants/known_survivors.tsv`. M43 only adds
   bubbles (the B bank is also checked for scalar B and shared sources), and
   no test bounds the lane-active figure of such streams. M44 makes
