@@ -152,7 +152,7 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
 | Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 24 chosen lines on the RTL that lands: `target_lanes` 1 and 2, `target_copy`, `target_host_share` 1 and 2, `target_host_share_ports` 1 and 2, `passthrough`, `lane_clash`, `shared_source`, `forward_hold`, `random_chain` 1, `host_multi_id` on both builds and `host_long_read` pass; `host_latency_phases`, `target_host_latency`, `wgap`, `reset_traffic` 1, 2 and 4 and the round of `lane_link` whose producer lies in another bank fail (listed); `random_chain` 2 and `reset_traffic` 3 did not finish before landing. The other lines of the full tier were not run on this RTL | `make test-full` |
+| Full-size tests | 24 chosen lines on the RTL that lands: 16 pass (`target_lanes` 1 and 2, `target_copy`, `target_host_share` 1 and 2, `target_host_share_ports` 1 and 2, `passthrough`, `lane_clash`, `shared_source`, `forward_hold`, `random_chain` 1 and 2, `host_multi_id` on both builds, `host_long_read`) and 8 fail, all listed (`host_latency_phases`, `target_host_latency`, `wgap`, `reset_traffic` 1 to 4, and the round of `lane_link` whose producer lies in another bank). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -260,8 +260,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, are reached at four ports but not at full size.
   `reset_traffic` sets ENGINE_READ_TAGS to 32, tops every port up with
-  64-B host reads and counts at the assertion of reset. At full size 1 of
-  32 ports (seed 1) and 20 and 19 (intmove, seeds 2 and 4) had 32 reads;
+  64-B host reads and counts at the assertion of reset. At full size 1 and
+  19 of 32 ports (full, seeds 1 and 3) and 20 and 19 (intmove, seeds 2 and
+  4) had 32 reads;
   the fewest had 26 engine reads and no host read. Why the host reads do
   not reach that port was not analysed.
 - The host-latency target is missed under load and behind other IDs. The
