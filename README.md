@@ -190,7 +190,7 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready, before the W streamer's single beat select | `make synth-mpim_host_port` |
+| `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready, before the W streamer's single beat select and before the granule return buffer | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
@@ -303,7 +303,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
   fetch, the writeback and the sequencer have not been synthesized on the
   RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
   `make synth-mpim_fetch`, `make synth-mpim_writeback`,
-  `make synth-mpim_sequencer`), so their rows in the table come from
+  `make synth-mpim_sequencer`), nor the host port, whose run on the
+  granule return buffer had not finished at landing
+  (`make synth-mpim_host_port`), so their rows in the table come from
   earlier RTL, and whether the -430.2 ps path of the whole buffer is gone
   is not measured. One bank meets timing with 131.4 ps to spare and one
   fetch walker with 248.5 ps. The lanes' issue check is deeper since
