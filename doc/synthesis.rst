@@ -52,10 +52,8 @@ Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
 ``mpim_vault_port``     16,515    +319.4   vault R ID to the host port's piece
 (one of 32)                                (input to output)
-``mpim_host_port``      364,797   +65.5    host AW to host W ready (input to
-                                           output), before the W streamer's
-                                           single beat select and the
-                                           granule return buffer
+``mpim_host_port``      537,080   -174.2   the return buffer's target granule
+                                           to its beat count and address
 ``mpim_regs``           38,216    +548.3   APB address into the region table
 ``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
                                            release pointer, before the writeback

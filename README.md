@@ -190,7 +190,7 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 364,797 | +65.5 | host AW to host W ready, before the W streamer's single beat select and before the granule return buffer | `make synth-mpim_host_port` |
+| `mpim_host_port` | 537,080 | -174.2 | the return buffer's target granule to its beat count and address (26 logic levels, register to register); the vault ports' AR readies into the granule busy bits miss by 68.7 ps (input to register) | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
@@ -299,13 +299,18 @@ tests are also listed in `dv/tests/known_issues.txt`.
   slots, all still behind the sector's own reads, so it was not kept.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
+- The host port misses timing with the granule return buffer
+  (`make synth-mpim_host_port`, 537,080 cells, -174.2 ps, total negative
+  slack -61,138 ps). The worst paths run from the return buffer's target
+  granule to the target's remaining beat count and address (26 logic
+  levels), and from the vault ports' AR readies into the granule busy bits
+  (-68.7 ps, input to register). Both need a pipeline stage that has not
+  been designed.
 - Synthesis is incomplete. The whole operand buffer, the lanes, the
   fetch, the writeback and the sequencer have not been synthesized on the
   RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
   `make synth-mpim_fetch`, `make synth-mpim_writeback`,
-  `make synth-mpim_sequencer`), nor the host port, whose run on the
-  granule return buffer had not finished at landing
-  (`make synth-mpim_host_port`), so their rows in the table come from
+  `make synth-mpim_sequencer`), so their rows in the table come from
   earlier RTL, and whether the -430.2 ps path of the whole buffer is gone
   is not measured. One bank meets timing with 131.4 ps to spare and one
   fetch walker with 248.5 ps. The lanes' issue check is deeper since
