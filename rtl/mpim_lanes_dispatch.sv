@@ -230,7 +230,6 @@ module mpim_lanes_dispatch
 
   // sector register, the input of slice 0
   logic valid_q;
-  logic ghost_q;
   logic b_late_q;
   opcode_e opcode_q;
   etype_e etype_q;
@@ -248,13 +247,11 @@ module mpim_lanes_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      ghost_q <= 1'b0;
       b_late_q <= 1'b0;
       late_q <= 1'b0;
       operand_wait_q <= 1'b0;
     end else begin
       valid_q <= dispatch || late_q;
-      ghost_q <= dispatch && split;
       b_late_q <= late_q;
       late_q <= dispatch && split;
       operand_wait_q <= visible && lane_op && cmd_run && !operands_ready;
@@ -284,7 +281,7 @@ module mpim_lanes_dispatch
   assign dispatch_slice_cond_o = cond_q;
   assign dispatch_slice_b_vector_o = b_vector_q;
   assign dispatch_slice_shared_o = shared_q;
-  assign dispatch_slice_ghost_o = ghost_q;
+  assign dispatch_slice_ghost_o = late_q;
   assign dispatch_slice_b_late_o = b_late_q;
   assign dispatch_slice_scalar_o = scalar_q;
   assign dispatch_slice_a_ref_o = a_ref_q;
