@@ -5,23 +5,28 @@ set data_inputs [delete_from_list [all_inputs] $clock_port]
 
 create_clock -name clk -period $clock_period $clock_port
 
+# clock jitter and local skew at hold
+set_clock_uncertainty -hold 15 [get_clocks clk]
+
 # the partner flop launches, then the signal crosses the base die
 set_input_delay -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
 
-# the partner flop sits on the same balanced clock tree as this unit's flops,
-# so its clock arrives one tree insertion delay after the ideal edge (taken
-# as 6% of the period, about the 95 ps seen at BC in the vault port's tree);
-# fastest launch is that latency plus a clock-to-q at the fast corner, no
-# wire credited
-set partner_latency [expr {0.06 * $clock_period}]
-set_input_delay -clock clk -min [expr {$partner_latency + 0.02 * $clock_period}] $data_inputs
+# the partner flop sits on a clock tree balanced to the same insertion delay
+# as this unit's, about 95 ps at BC in the vault port's layout; 25 ps of
+# skew between the two trees is allowed for, early on inputs and late on
+# outputs, beside the hold uncertainty
+set partner_latency_early 70
+set partner_latency_late 120
+
+# fastest launch is the early latency plus a clock-to-q at the fast corner,
+# no wire credited
+set_input_delay -clock clk -min [expr {$partner_latency_early + 0.02 * $clock_period}] $data_inputs
 
 # wire to the partner plus its input decode and setup
 set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
 
-# partner flop hold time behind the same tree insertion delay, no wire
-# delay credited
-set_output_delay -clock clk -min [expr {-($partner_latency + 0.01 * $clock_period)}] [all_outputs]
+# partner flop hold time behind the late latency, no wire delay credited
+set_output_delay -clock clk -min [expr {-($partner_latency_late + 0.01 * $clock_period)}] [all_outputs]
 
 # a two-drive buffer at every input, four buffer loads on every output
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

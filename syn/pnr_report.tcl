@@ -43,3 +43,13 @@ puts $report "cells $cells"
 puts $report [format "area %.1f" $area]
 
 close $report
+
+# clock insertion delay per corner, the figure behind the SDC's partner latency
+set latency_file $::env(REPORTS_DIR)/mpim_clock_latency.txt
+file delete $latency_file
+foreach corner $::env(CORNERS) {
+  sta::redirect_file_append_begin $latency_file
+  puts "corner $corner"
+  report_clock_latency -scenes $corner
+  sta::redirect_file_end
+}
