@@ -32,6 +32,7 @@ Parameter              Default          Meaning
 ====================== ================ =========================================
 ``NumPorts``           32               vault ports, a power of two from 4 to 32
 ``QueueDepth``         32               command queue entries, a power of two
+                                        from 4 to 32
 ``SlotsPerBank``       32               operand buffer sectors per bank
 ``EngineReadTags``     15               reset value of ENGINE_READ_TAGS
 ``SlotReserve``        6                slots per bank kept for the oldest command
@@ -51,7 +52,9 @@ and of every AXI and APB interface attached to it.
 Port               Dir   Description
 ================== ===== =========================================
 ``clk_i``          in    clock, 575 MHz target
-``rst_ni``         in    asynchronous active-low reset
+``rst_ni``         in    active-low reset, may be asserted
+                         asynchronously and must be deasserted
+                         synchronously to ``clk_i``
 ``irq_o``          out   level interrupt, see IRQ_STATUS
 ================== ===== =========================================
 
@@ -135,7 +138,8 @@ strobes set delivers one descriptor, whatever its offset in the aperture.
 The descriptor is accepted and answered OKAY when the command queue has a
 free entry, and is otherwise dropped and answered SLVERR (a refusal, which
 sets IRQ_STATUS.REFUSED and counts in REFUSED). Every other access to the
-aperture, including any read, gets SLVERR and has no effect. The number of
+aperture gets SLVERR and has no effect, and a read there returns
+``len + 1`` beats of zero data, as an illegal read does. The number of
 free entries can be read in STATUS.FREE_ENTRIES.
 
 Descriptor format
@@ -299,10 +303,12 @@ Code  Status            Fault Meaning
 Completion records
 ------------------
 
-Each accepted descriptor gets exactly one record, and records are written
-in acceptance order. A record is 32 bytes, written by one 32-byte vault
-write to ``RING_BASE * 256 + (n mod 2^RING_SIZE) * 32``, where ``n`` counts
-the records issued since reset.
+Each accepted descriptor gets exactly one record. Records of one ring
+sector are written in acceptance order through its vault port, and records
+of different ring sectors can be written in any order. A record is 32
+bytes, written by one 32-byte vault write to
+``RING_BASE * 256 + (n mod 2^RING_SIZE) * 32``, where ``n`` counts the
+records issued since reset.
 
 =========== =============== ============================================
 Bits        Field           Description
@@ -317,7 +323,8 @@ Bits        Field           Description
 59          NV              invalid
 61:60       FAULT_OPERAND   0 A, 1 B, 2 destination, 3 none
 63:62       reserved        zero
-103:64      FAULT_ADDR      byte address of the named sector, zero if none
+103:64      FAULT_ADDR      byte address of the named sector modulo 2^40,
+                            zero if none
 255:104     reserved        zero
 =========== =============== ============================================
 
@@ -361,8 +368,8 @@ Host reads, host writes and commands take effect in the order in which the
 host port accepts them, and the final memory image and every host read
 return are those of that order applied one at a time. An AW and an AR
 accepted in the same cycle are ordered write first. The rules below give
-that result where host accesses and commands meet. Overlap is decided on
-command ranges, in whole sectors.
+that result where host accesses and commands meet. Overlap is decided in
+whole sectors, between host accesses as for command ranges.
 
 =========================== ========================== ==========================================
 Earlier                     Later                      Outcome
@@ -641,7 +648,9 @@ and host reads use the tags that the engine does not hold. Lowering
 ENGINE_READ_TAGS below the number of engine reads outstanding only stops
 new engine reads, including reads whose tag was taken before the write and
 that have not yet been presented on AR. A read already presented on AR
-when the new value takes effect is not withdrawn. With ENGINE_READ_TAGS at 32, the engine can hold all 32
+when the new value takes effect is not withdrawn. A new value applies to
+engine reads first presented on AR from the third cycle after the APB
+write completes. With ENGINE_READ_TAGS at 32, the engine can hold all 32
 tags of a port, host reads then wait for a tag, and the host targets below
 do not apply. Read responses of different IDs may return in
 any order and interleaved. Write responses are expected in order within an
@@ -671,8 +680,10 @@ as 32 reads on every vault port, are abandoned by both sides, and the AXI
 and APB peers are reset together with the block. After reset every queue,
 tag and slot is free, the registers hold their reset values, and the block
 accepts a transfer in the first cycle after ``rst_ni`` rises. Every AXI
-READY output rises at the first clock edge after ``rst_ni`` rises, which is
-the earliest edge at which AXI lets a peer drive its first VALID.
+READY output rises at the first clock edge after ``rst_ni`` rises (the host
+port's AWREADY and WREADY together, while AWVALID and WVALID are both
+high), which is the earliest edge at which AXI lets a peer drive its first
+VALID.
 
 At the default sizes a vault port holds at most 30 engine reads, because a
 bank grants younger commands 26 slots and the oldest command needs at most
@@ -689,33 +700,36 @@ PSLVERR and changes nothing. A write to a read-only register is ignored
 without an error. Reserved bits read as zero. PREADY is high in every
 access phase.
 
-======= ================= ====== ========== ===========================================
-Offset  Name              Access Reset      Fields
-======= ================= ====== ========== ===========================================
-0x000   ID                RO     0x4D50494D identification
-0x004   BUILD             RO     build      [7:0] version 1, [8] FP_ENABLE, [23:16]
-                                            ports, [31:24] queue depth
-0x008   STATUS            RO     0          [0] HALTED, [1] BUSY, [13:8] FREE_ENTRIES
-0x00C   CONTROL           WO     0          [0] HALT_CLEAR, [1] COUNTER_CLEAR, reads 0
-0x010   CTX_ENABLE        RW     0          [15:0] one enable per context
-0x014   ENGINE_READ_TAGS  RW     15         [5:0] engine reads outstanding per vault
-                                            port, 1 to 32; another value gets
-                                            PSLVERR
-0x020   RING_BASE         RW     0          ring base address bits [39:8]
-0x024   RING_SIZE         RW     4          [4:0] log2 of the record count, 0 to 16,
-                                            a larger value gets PSLVERR
-0x028   RING_PRODUCER     RO     0          records written and acknowledged
-0x02C   RING_CONSUMER     RW     0          records consumed by software
-0x030   IRQ_STATUS        RW1C   0          [0] COMPLETION, [1] FAULT, [2] WRITE_ERROR,
-                                            [3] REFUSED
-0x034   IRQ_ENABLE        RW     0          [3:0], same bits as IRQ_STATUS
-0x040   counters          RO     0          64-bit counters, see below
-0x400   region table      RW     0          64 entries of 16 bytes, see below
-======= ================= ====== ========== ===========================================
+======= ================= ====== ========================= ===========================================
+Offset  Name              Access Reset                     Fields
+======= ================= ====== ========================= ===========================================
+0x000   ID                RO     0x4D50494D                identification
+0x004   BUILD             RO     build                     [7:0] version 1, [8] FP_ENABLE, [23:16]
+                                                           ports, [31:24] queue depth
+0x008   STATUS            RO     FREE_ENTRIES = QueueDepth [0] HALTED, [1] BUSY, [13:8] FREE_ENTRIES
+0x00C   CONTROL           WO     0                         [0] HALT_CLEAR, [1] COUNTER_CLEAR, reads 0
+0x010   CTX_ENABLE        RW     0                         [15:0] one enable per context
+0x014   ENGINE_READ_TAGS  RW     15                        [5:0] engine reads outstanding per vault
+                                                           port, 1 to 32; another value gets
+                                                           PSLVERR
+0x020   RING_BASE         RW     0                         ring base address bits [39:8]
+0x024   RING_SIZE         RW     4                         [4:0] log2 of the record count, 0 to 16,
+                                                           a larger value gets PSLVERR
+0x028   RING_PRODUCER     RO     0                         records written and acknowledged
+0x02C   RING_CONSUMER     RW     0                         records consumed by software
+0x030   IRQ_STATUS        RW1C   0                         [0] COMPLETION, [1] FAULT, [2] WRITE_ERROR,
+                                                           [3] REFUSED
+0x034   IRQ_ENABLE        RW     0                         [3:0], same bits as IRQ_STATUS
+0x040   counters          RO     0                         64-bit counters, see below
+0x400   region table      RW     0                         64 entries of 16 bytes, see below
+======= ================= ====== ========================= ===========================================
 
 ``irq_o`` is the OR of IRQ_STATUS bits whose IRQ_ENABLE bit is set. BUSY is
-set while any command is queued or being accepted. RING_PRODUCER and
-RING_CONSUMER count without wrapping at the ring size.
+set while any command is queued or being accepted. IRQ_STATUS.COMPLETION is
+set when RING_PRODUCER advances. RING_PRODUCER and RING_CONSUMER count
+without wrapping at the ring size. RING_BASE and RING_SIZE may be written
+only while every accepted descriptor's record is acknowledged, and
+RING_CONSUMER may only advance, up to RING_PRODUCER.
 
 Each counter is 64 bits, with its low word at the offset in the table and
 its high word 4 bytes above. Reading the low word captures the high word,
@@ -730,7 +744,10 @@ Offset Counter               Counts
 0x050  FETCH_TAG_STALL       cycles in which a fetch waits for a read tag
 0x058  FETCH_SLOT_STALL      cycles in which a fetch waits for a slot
 0x060  LANES_OPERAND_WAIT    cycles in which the lanes wait for operands
-0x068  WB_STALL              cycles in which a ready write waits
+0x068  WB_STALL              cycles in which the writeback holds a sector
+                             whose data it has read, waiting for its
+                             release or for the vault port to take its AW
+                             or W beat
 0x070  RING_WAIT             cycles in which a record waits for ring room
 0x078  HOST_HELD_CYCLES      cycles with a host access held by a hazard
 0x080  COMMANDS_COMPLETED    records written
@@ -740,6 +757,9 @@ Offset Counter               Counts
 0x0A0  WRITE_ERRORS          WRITE_ERROR records
 0x0A8  HOST_HELD             host accesses held by a hazard
 ====== ===================== ===========================================
+
+An AW that the vault port holds in its output register while AWREADY is
+low is not counted in WB_STALL.
 
 Region entry ``n`` is at ``0x400 + 16 * n``.
 
@@ -778,6 +798,10 @@ Host share of a vault port              >= 1/8    host data beats over all data 
                                                   port, under full engine load, with host
                                                   reads and writes of 64 B and of 256 B
 ======================================= ========= =========================================
+
+Full engine load is a stream of 16 KiB copies queued without a break. The
+copy target is measured at vault latency uniform over 100 to 250 cycles,
+and the host targets hold at any vault latency up to 256 cycles.
 
 The added latency of a host read is the sum of three terms, taken on the
 vault port of the sector piece that carries the read's first beat. The
