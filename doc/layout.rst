@@ -33,15 +33,17 @@ removal at every flop.
 Hold repair
 -----------
 
-A partner flop sits on the same balanced clock tree as the unit's own
-flops, so its clock arrives one insertion delay after the ideal edge. The
-minimum input delay of the SDC is therefore that latency (taken as 6% of
-the period, about the insertion delay of ``mpim_vault_port``'s tree at BC)
-plus a clock-to-q, and the minimum output delay holds the partner's hold
-time behind the same latency. Without the latency on the inputs, every
-registered input missed hold at BC by about the insertion delay, and the
-vault port needed 6,884 hold buffers (29% of its cells). The maximum
-delays keep the 30% budgets of synthesis.
+A partner flop sits on a clock tree balanced to the same insertion delay
+as the unit's own, so its clock arrives about one insertion delay after
+the ideal edge (about 95 ps at BC in ``mpim_vault_port``'s tree). The SDC
+allows 25 ps of skew between the two trees: the minimum input delay
+credits an early partner latency of 70 ps plus a clock-to-q, and the
+minimum output delay holds the partner's hold time behind a late latency
+of 120 ps. A hold uncertainty of 15 ps covers jitter and local skew. The
+maximum delays keep the 30% budgets of synthesis. ``make pnr-check`` writes
+the clock insertion delay of each corner to ``mpim_clock_latency.txt``
+beside the slack report, so the credited latency can be compared with the
+unit's own tree.
 
 The flow stops hold repair once the buffers it adds reach a fifth of the
 design, so ``syn/pnr_cts.tcl`` repeats the repair after clock-tree
@@ -83,7 +85,9 @@ Unit                Parameters Cells   Area   DRC   WC setup WC hold  BC setup B
 =================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
 
 The vault port run passes every check of ``syn/pnr_check.sh``, with every
-net routed. It was made on the vault port before its split into
+net routed. Its hold figures were signed off under the earlier minimum
+delays, which credited a partner latency of 104 ps on inputs and outputs
+and no hold uncertainty. It was made on the vault port before its split into
 ``mpim_vault_port_ar`` and ``mpim_vault_port_tags`` and before the reset
 flops of its readies and valids, so it is not a run of the RTL that
 lands, and the detailed router took most of its time on a machine shared

@@ -321,8 +321,10 @@ tests are also listed in `dv/tests/known_issues.txt`.
   so the lanes' issue stage inserts a bubble about every fourth sector.
   This does not happen at full size.
 - Only one layout has completed. `make pnr UNIT=mpim_vault_port` passes
-  every check (`doc/layout.rst`), but it was run on the vault port before
-  its split and its reset flops, so no layout of the landed RTL exists.
+  every check (`doc/layout.rst`), but its hold figures were signed off
+  under the earlier minimum delays of `syn/mpim.sdc` (a partner latency of
+  104 ps on inputs and outputs, no hold uncertainty), and it was run on the
+  vault port before its split and its reset flops, so no layout of the landed RTL exists.
   `mpim_regs` stopped at pin placement at the default utilization and was
   not run again at the lower one now in `syn/config.mk`, a run of
   `mpim_lanes_fma` was stopped in detailed routing, and every other unit
