@@ -325,6 +325,8 @@ tests are also listed in `dv/tests/known_issues.txt`.
   under the earlier minimum delays of `syn/mpim.sdc` (a partner latency of
   104 ps on inputs and outputs, no hold uncertainty), and it was run on the
   vault port before its split and its reset flops, so no layout of the landed RTL exists.
+  A run of the vault port under the present SDC was killed for lack of
+  memory in detailed routing while other builds shared the machine.
   `mpim_regs` stopped at pin placement at the default utilization and was
   not run again at the lower one now in `syn/config.mk`, a run of
   `mpim_lanes_fma` was stopped in detailed routing, and every other unit
