@@ -35,20 +35,23 @@ Hold repair
 
 A partner flop sits on a clock tree balanced to the same insertion delay
 as the unit's own, so its clock arrives about one insertion delay after
-the ideal edge (about 95 ps at BC in ``mpim_vault_port``'s tree). The SDC
+the ideal edge (86 to 107 ps at BC in ``mpim_vault_port``'s tree). The SDC
 allows 25 ps of skew between the two trees: the minimum input delay
-credits an early partner latency of 70 ps plus a clock-to-q, and the
+credits an early partner latency of 60 ps plus a clock-to-q, and the
 minimum output delay holds the partner's hold time behind a late latency
-of 120 ps. A hold uncertainty of 15 ps covers jitter and local skew. The
-maximum delays keep the 30% budgets of synthesis. ``make pnr-check`` writes
-the clock insertion delay of each corner to ``mpim_clock_latency.txt``
-beside the slack report, so the credited latency can be compared with the
-unit's own tree.
+of 132 ps. These values are set for BC, where hold is tightest. A hold
+uncertainty of 15 ps covers jitter and local skew. The maximum delays keep
+the 30% budgets of synthesis. ``make pnr-check`` writes the clock
+insertion delay of each corner to ``mpim_clock_latency.txt`` beside the
+slack report, so the credited latency can be compared with the unit's own
+tree.
 
 The flow stops hold repair once the buffers it adds reach a fifth of the
 design, so ``syn/pnr_cts.tcl`` repeats the repair after clock-tree
-synthesis with no such cap. The hold buffers are counted in the cell
-figures below.
+synthesis with no such cap. The repair works to a hold margin of 30 ps,
+because the routed parasitics reduce hold slack after the repair (by up to
+23 ps on the vault port's outputs with a margin of 10 ps). The hold
+buffers are counted in the cell figures below.
 
 A unit whose pins need more die edge than its cells give at the default
 45% utilization is placed at a lower one in ``syn/config.mk``

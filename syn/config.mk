@@ -31,8 +31,10 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
-# hold repair without the flow's cap on buffers
+# hold repair without the flow's cap on buffers, and with a margin because
+# the routed parasitics take up to about 23 ps of hold slack after the repair
 export SKIP_CTS_REPAIR_TIMING = 1
+export HOLD_SLACK_MARGIN = 30
 export POST_CTS_TCL = $(MPIM_ROOT)/syn/pnr_cts.tcl
 
 # the per-stage reports take longer than the stages on a loaded machine, and

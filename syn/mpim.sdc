@@ -12,11 +12,11 @@ set_clock_uncertainty -hold 15 [get_clocks clk]
 set_input_delay -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
 
 # the partner flop sits on a clock tree balanced to the same insertion delay
-# as this unit's, about 95 ps at BC in the vault port's layout; 25 ps of
+# as this unit's, 86 to 107 ps at BC in the vault port's layout; 25 ps of
 # skew between the two trees is allowed for, early on inputs and late on
 # outputs, beside the hold uncertainty
-set partner_latency_early 70
-set partner_latency_late 120
+set partner_latency_early 60
+set partner_latency_late 132
 
 # fastest launch is the early latency plus a clock-to-q at the fast corner,
 # no wire credited
