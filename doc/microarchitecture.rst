@@ -668,6 +668,21 @@ vault R handshake to the host port's skid    0
 second vault beat to host R valid            1
 =========================================== ======
 
+Granules are freed in the order in which bursts of different IDs leave, so
+the head can stop at a granule that a read of the previous lap still holds
+while a burst has already taken the granules before it. The next granule of
+a burst can therefore still belong to another read. Each granule records
+the burst whose piece issued on it, from that issue until its host beat
+leaves. The target launches a granule, cuts through to it or marks it ready
+for its burst only while that burst owns it. To the target, a granule of
+another burst holds no vault beats, and it does not keep the owner of that
+granule from being chosen. A burst that gives up the target before its
+next granule is its own is marked ready when the piece that takes that
+granule issues.
+The owner is compared with the target burst at every granule before the
+target granule selects the count, which keeps the comparison off the path
+from the target granule to its count and RAM address.
+
 Sequencer
 ---------
 

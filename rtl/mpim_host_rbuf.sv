@@ -57,18 +57,24 @@ module mpim_host_rbuf
   typedef logic [BurstW-1:0] burst_t;
   typedef logic [BeatAddrW-1:0] beat_addr_t;
 
-  // granules: ring occupancy, vault beats written (0, 1 or 2), errors, and the next
-  // granule of every burst that is the oldest of its id and not the target, with its burst
+  // granules: ring occupancy, vault beats written (0, 1 or 2), errors, the burst whose
+  // piece issued on it until its host beat leaves, and the next granule of every burst
+  // that is the oldest of its id and not the target
   gran_t ring_head_q;
   logic [Granules-1:0] gran_busy_q;
   logic [Granules-1:0][1:0] gran_count_q;
   logic [Granules-1:0] gran_err_q;
-  logic [Granules-1:0] next_ready_q;
+  logic [Granules-1:0] gran_owned_q;
   burst_t [Granules-1:0] gran_burst_q;
+  logic [Granules-1:0] next_ready_q;
+  logic [Granules-1:0] gran_issue;
+  logic [Granules-1:0] gran_mine;
+  logic [Granules-1:0][1:0] gran_mine_count;
 
   // bursts
   logic [Bursts-1:0] burst_err_q;
   logic [Bursts-1:0] burst_started_q;
+  logic [Bursts-1:0] burst_parked_early_q;
   logic [Bursts-1:0][7:0] burst_left_q;
   gran_t [Bursts-1:0] burst_gran_q;
   beat_addr_t [Bursts-1:0] burst_addr_q;
@@ -100,6 +106,7 @@ module mpim_host_rbuf
   logic [HostIdW-1:0] tgt_id_q;
   logic [PortW-1:0] tgt_port;
   logic [1:0] tgt_count;
+  logic tgt_mine;
   logic tgt_stalled;
   logic tgt_in_match;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,6 +144,8 @@ module mpim_host_rbuf
   logic tgt_movable;
   logic retarget;
   logic park;
+  logic park_owned;
+  logic park_early;
 
   logic tgt_valid_d;
   burst_t tgt_burst_d;
@@ -284,17 +293,47 @@ module mpim_host_rbuf
     end
   end
 
-  // burst table, and the burst of each granule that can become ready
+  // owner of each granule, written for the whole piece as it issues. The piece's granules
+  // end at the ring head, because the next piece takes its granules no earlier than this issue.
+  always_comb begin
+    for (int granule = 0; granule < Granules; granule++) begin
+      gran_issue[granule] = issue_i &&
+          (GranW'(granule - int'(issue_gran_i)) < GranW'(ring_head_q - issue_gran_i));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gran_owned_q <= '0;
+    end else begin
+      for (int granule = 0; granule < Granules; granule++) begin
+        if (gran_issue[granule]) begin
+          gran_owned_q[granule] <= 1'b1;
+        end else if (launch_free && (tgt_gran_q == GranW'(granule))) begin
+          gran_owned_q[granule] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (burst_alloc_i) begin
       burst_err_q[burst_alloc_idx] <= burst_err_i;
     end
-    if (issue_i && issue_first_i) begin
-      gran_burst_q[issue_gran_i] <= issue_burst_i;
+    for (int granule = 0; granule < Granules; granule++) begin
+      if (gran_issue[granule]) begin
+        gran_burst_q[granule] <= issue_burst_i;
+      end
     end
-    // a park can meet a first piece in one cycle, always on another granule
-    if (park) begin
-      gran_burst_q[tgt_gran_q] <= tgt_burst_q;
+  end
+
+  // granules of the target's burst. The owner is compared before the count is selected,
+  // to keep it off the path from the target granule to the launch. A granule whose owner
+  // is another burst reads as empty to the target.
+  always_comb begin
+    for (int granule = 0; granule < Granules; granule++) begin
+      gran_mine[granule] = gran_owned_q[granule] && (gran_burst_q[granule] == tgt_burst_q);
+      gran_mine_count[granule] = gran_mine[granule] ? gran_count_q[granule] : 2'd0;
     end
   end
 
@@ -320,6 +359,7 @@ module mpim_host_rbuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_started_q <= '0;
+      burst_parked_early_q <= '0;
     end else begin
       for (int burst = 0; burst < Bursts; burst++) begin
         if (burst_alloc_i && (burst_alloc_idx == BurstW'(burst))) begin
@@ -327,12 +367,22 @@ module mpim_host_rbuf
         end else if (issue_i && issue_first_i && (issue_burst_i == BurstW'(burst))) begin
           burst_started_q[burst] <= 1'b1;
         end
+
+        // left on a granule that its next piece has not yet taken
+        if (burst_alloc_i && (burst_alloc_idx == BurstW'(burst))) begin
+          burst_parked_early_q[burst] <= 1'b0;
+        end else if (issue_i && (issue_burst_i == BurstW'(burst))) begin
+          burst_parked_early_q[burst] <= 1'b0;
+        end else if (park_early && (tgt_burst_q == BurstW'(burst))) begin
+          burst_parked_early_q[burst] <= 1'b1;
+        end
       end
     end
   end
 
   // next granules: set when a first piece issues for the oldest read of its id, when a
-  // started burst becomes the oldest of its id, or when the target leaves a burst part way
+  // started burst becomes the oldest of its id, when the target leaves a burst part way on
+  // its own granule, or when the piece that such a burst was left waiting for issues
   always_comb begin
     promote_any  = 1'b0;
     promote_gran = '0;
@@ -354,7 +404,9 @@ module mpim_host_rbuf
         end else if (launch_free && (tgt_gran_q == GranW'(granule))) begin
           next_ready_q[granule] <= 1'b0;
         end else if ((promote_any && (promote_gran == GranW'(granule))) ||
-                     (park && (tgt_gran_q == GranW'(granule)))) begin
+                     (park && park_owned && (tgt_gran_q == GranW'(granule))) ||
+                     (issue_i && burst_parked_early_q[issue_burst_i] &&
+                      (issue_gran_i == GranW'(granule)))) begin
           next_ready_q[granule] <= 1'b1;
         end
       end
@@ -362,13 +414,14 @@ module mpim_host_rbuf
   end
 
   // next burst to target, the current target excluded: a burst whose next host beat is
-  // in the buffer, then an error burst, then the lowest burst that waits for its data
+  // in the buffer, then an error burst, then the lowest burst that waits for its data.
+  // The target's granule is excluded only while the target owns it.
   assign tgt_burst_mask = tgt_valid_q ? (Bursts'(1) << tgt_burst_q) : '0;
 
   always_comb begin
     for (int granule = 0; granule < Granules; granule++) begin
       cand_ready[granule] = next_ready_q[granule] && gran_count_q[granule][1] &&
-          !(tgt_valid_q && (tgt_gran_q == GranW'(granule)));
+          !(tgt_valid_q && (tgt_gran_q == GranW'(granule)) && gran_mine[granule]);
     end
     for (int burst = 0; burst < Bursts; burst++) begin
       cand_err[burst] = burst_head[burst] && burst_started_q[burst] && !tgt_burst_mask[burst] &&
@@ -417,7 +470,7 @@ module mpim_host_rbuf
     for (int port = 0; port < NumPorts; port++) begin
       arrive_port[port] = head_valid[port] && (head[port].beat == '0) &&
           next_ready_q[head[port].piece[GranW-1:0]] &&
-          !(tgt_valid_q && (head[port].piece[GranW-1:0] == tgt_gran_q));
+          !(tgt_valid_q && (head[port].piece[GranW-1:0] == tgt_gran_q) && tgt_mine);
     end
     arrive_first = arrive_port & ~(arrive_port - 1'b1);
     arrive_any   = arrive_port != '0;
@@ -435,12 +488,13 @@ module mpim_host_rbuf
 
   // launch from the registered target
   assign tgt_port = tgt_addr_q[2+:PortW];
-  assign tgt_count = gran_count_q[tgt_gran_q];
+  assign tgt_count = gran_mine_count[tgt_gran_q];
+  assign tgt_mine = gran_mine[tgt_gran_q];
   assign tgt_in = head[tgt_port];
   assign tgt_in_gran = tgt_in.piece[GranW-1:0] + GranW'(tgt_in.beat[BeatIdxW-1:1]);
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && head_valid[tgt_port] &&
       (tgt_in_gran == tgt_gran_q);
-  assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_count[1] && !tgt_in_match;
+  assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_count[1] && !(tgt_in_match && tgt_mine);
 
   assign space_ok = (out_count + OutCountW'(ram_pending_q)) < OutCountW'(OutDepth);
 
@@ -449,7 +503,8 @@ module mpim_host_rbuf
   assign launch_ram = tgt_valid_q && !tgt_err_q && tgt_count[1] &&
       !write_busy[{tgt_gran_q[1:0], 1'b0}] && !write_busy[{tgt_gran_q[1:0], 1'b1}];
 
-  // the high half is taken straight from the port, the low half was captured a beat earlier
+  // the high half is taken straight from the port, the low half was captured a beat earlier.
+  // A count of one implies that the target owns the granule.
   assign launch_cut = space_ok && tgt_in_match && !ram_pending_q && low_valid_q &&
       (low_gran_q == tgt_gran_q) && (tgt_count == 2'd1);
 
@@ -503,8 +558,11 @@ module mpim_host_rbuf
     end
   end
 
-  // a target left without its last beat keeps its place in the burst table
+  // a target left without its last beat keeps its place in the burst table. It marks its
+  // granule ready only once its own piece holds it, since an older read may still own it.
   assign park = tgt_valid_q && !launch && (retarget || pick_take);
+  assign park_owned = tgt_mine || (issue_i && (issue_burst_i == tgt_burst_q));
+  assign park_early = park && !park_owned;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,7 +582,7 @@ module mpim_host_rbuf
   end
 
   // capture of the low half
-  assign low_capture = tgt_in_match && (tgt_count == '0);
+  assign low_capture = tgt_in_match && tgt_mine && (tgt_count == '0);
 
   always_ff @(posedge clk_i) begin
     if (retarget) begin

@@ -103,6 +103,12 @@ module mpim_host_port_checker
   input logic [$clog2(ReturnGranules)-1:0]                  rbuf_launch_gran,
   input logic [    $clog2(ReadBursts)-1:0]                  rbuf_launch_burst,
   input logic                                               rbuf_launch_last,
+  input logic [$clog2(ReturnGranules)-1:0]                  rbuf_ring_head,
+  input logic [        ReturnGranules-1:0]                  rbuf_gran_owned,
+  input logic [        ReturnGranules-1:0][            1:0] rbuf_gran_count,
+  input logic [        ReturnGranules-1:0]                  rbuf_next_ready,
+  input logic                                               rbuf_park_early,
+  input logic                                               rbuf_issue_parked,
   input logic [            QueueDepth-1:0]                  cmd_dst_live,
   input logic [            QueueDepth-1:0]                  cmd_src_live,
   input logic [            ReadBursts-1:0]                  read_active,
@@ -441,6 +447,20 @@ module mpim_host_port_checker
     end
   end
 
+  // granule owners. A piece issues with its granules ending at the ring head, and a granule
+  // that holds vault beats or is marked as a burst's next one belongs to an issued piece.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_issue |-> GranW'(rbuf_ring_head - read_issue_gran) == GranW'(read_issue_count));
+
+  for (genvar granule = 0; granule < ReturnGranules; granule++) begin : g_owner
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (rbuf_gran_count[granule] != '0) || rbuf_next_ready[granule] |->
+        rbuf_gran_owned[granule]);
+  end
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rbuf_park_early);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rbuf_issue_parked);
+
   // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
@@ -555,5 +575,11 @@ bind mpim_host_port mpim_host_port_checker #(
   .rbuf_launch_err(u_rbuf.tgt_err_q),
   .rbuf_launch_gran(u_rbuf.tgt_gran_q),
   .rbuf_launch_burst(u_rbuf.tgt_burst_q),
-  .rbuf_launch_last(u_rbuf.tgt_left_q == '0)
+  .rbuf_launch_last(u_rbuf.tgt_left_q == '0),
+  .rbuf_ring_head(u_rbuf.ring_head_q),
+  .rbuf_gran_owned(u_rbuf.gran_owned_q),
+  .rbuf_gran_count(u_rbuf.gran_count_q),
+  .rbuf_next_ready(u_rbuf.next_ready_q),
+  .rbuf_park_early(u_rbuf.park_early),
+  .rbuf_issue_parked(u_rbuf.issue_i && u_rbuf.burst_parked_early_q[u_rbuf.issue_burst_i])
 );
