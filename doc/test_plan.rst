@@ -111,6 +111,31 @@ Main path
        the reads finished ahead of an older read of another ID, the R beats
        interleaved across IDs and the most read bytes open at once
      - ``host_multi_id``
+   * - return ring laps
+     - 3,000 host reads of 1 to 8 beats on 4 to 16 IDs over four
+       consecutive sectors, up to 60 host accesses open, vault latency
+       uniform over 1 to 320 cycles, RREADY high in 70% of cycles, and a
+       write of 1 to 4 beats to one of the sectors after every 200 reads.
+       Every read is compared with the model. The testbench follows the
+       return ring of 256 granules from the ports, matching each host piece
+       on AR to the oldest accepted read that has a piece of that address
+       and length. A piece counts as reached when the granules offered after
+       it fill the rest of the ring before its last host beat leaves. The
+       test fails unless some piece is reached while the oldest read with
+       pieces still to issue has already issued one, and prints both counts
+     - ``host_return_laps``
+   * - error read between reads of one ID
+     - A COPY owes the upper half of a page while its first source sector
+       is held at the vault. Three reads of ID 0 follow: the whole page
+       (64 beats, which waits), a 1-beat read that is not 64-B aligned
+       (SLVERR, no pieces) and a 2-beat read of sector 0, which overlaps
+       nothing pending. Then 56 reads of 256 B on IDs 1 to 8 move the ring
+       head 224 granules on, so a 2-beat read issued ahead of the long one
+       would hold granules that the long read needs. None of the reads of
+       ID 0 may be answered while held. After the release every burst must
+       be answered within 6,000 cycles, in order per ID, with the model's
+       data
+     - ``host_error_read_order``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
      - ``copy``, ``fill``, ``partial``, ``zero_length``
@@ -326,6 +351,17 @@ test lasts long enough to be seen at the ports.
        command must read its source early. After the release the page is
        read back, and the image and records must match the model
      - ``host_hold_pieces``
+   * - many waiting reads
+     - A 2 KiB COPY whose eight source sectors are all held at the vault,
+       at a vault latency of 2 to 6 cycles. Eight 1-beat reads of its
+       destination sectors on IDs 1 to 8 must wait. A 2-beat read of ID 100
+       of a sector that nothing touches, a 2-beat write and a descriptor
+       that overlap nothing follow. Within 1,500 cycles, while the hold is
+       on, the read, the write and the descriptor must be answered, the
+       later command must read its source, and none of the eight reads may
+       be answered. The added latency of the read of ID 100 is taken as in
+       ``target_host_latency`` and must be at most 4 cycles
+     - ``host_waiting_reads``
    * - lane-operation links
      - Groups of three or four commands on congruent operands, whose oldest
        command has one source read held at the vault for 1,000 cycles, so

@@ -836,6 +836,11 @@ bit test_found;
 `MPIM_TB_TEST(host_hold_pieces)
 `MPIM_TB_TEST(host_multi_id)
 
+`include "mpim_tb_tests_hostread.svh"
+`MPIM_TB_TEST(host_return_laps)
+`MPIM_TB_TEST(host_error_read_order)
+`MPIM_TB_TEST(host_waiting_reads)
+
 task automatic run_test();
   string reason;
   if (size_assumed(test_name, reason)) begin
