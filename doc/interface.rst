@@ -668,8 +668,8 @@ AWID 0x20..0x3F   host write piece
 
 An error response (SLVERR or DECERR) to an engine read makes the command
 fault with READ_ERROR, and to an engine write gives WRITE_ERROR. An error
-to a record write is counted in WRITE_ERRORS and the record still counts
-as written.
+to a record write is counted in WRITE_ERRORS, sets IRQ_STATUS.WRITE_ERROR,
+and the record still counts as written.
 
 Reset
 -----
@@ -740,7 +740,8 @@ then high read is consistent. CONTROL.COUNTER_CLEAR zeroes every counter.
 Offset Counter               Counts
 ====== ===================== ===========================================
 0x040  BUSY_CYCLES           cycles with STATUS.BUSY set
-0x048  LANES_ACTIVE          cycles in which the lanes compute
+0x048  LANES_ACTIVE          cycles in which a sector enters the lanes,
+                             one cycle per sector computed
 0x050  FETCH_TAG_STALL       cycles in which a fetch waits for a read tag
 0x058  FETCH_SLOT_STALL      cycles in which a fetch waits for a slot
 0x060  LANES_OPERAND_WAIT    cycles in which the lanes wait for operands
@@ -754,7 +755,8 @@ Offset Counter               Counts
 0x088  FAULTS                faults taken
 0x090  CANCELLED             CANCELLED records
 0x098  REFUSED               refused descriptors
-0x0A0  WRITE_ERRORS          WRITE_ERROR records
+0x0A0  WRITE_ERRORS          WRITE_ERROR records and errors to record
+                             writes
 0x0A8  HOST_HELD             host accesses held by a hazard
 ====== ===================== ===========================================
 

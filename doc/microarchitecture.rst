@@ -311,7 +311,8 @@ Completion. A sector leaves the completion queue two cycles after slice
 raise ``lanes_opbuf_result_ready``. The sticky floating-point flags of a
 sector are gathered along the slices as their writes pass.
 ``lanes_seq_flags`` carries the flags of a command once, after its last
-sector.
+sector. ``lanes_regs_active`` is high for one cycle per sector, when the
+sector starts in slice 0. For a split sector that is its second entry.
 
 The lanes skip entries with ``run`` low and start no new sector of an
 entry whose ``run`` falls. ``lanes_seq_done_ptr`` is the oldest of the
@@ -705,3 +706,15 @@ cycle, and the entry becomes
 data-complete in the following cycle. ``seq_data_complete[e]`` is high for
 an entry that has executed with every write acknowledged, that never ran,
 or that has been drained in this way.
+
+Records (``mpim_seq_record``) are loaded in order once their entry is
+data-complete and the ring has room. An entry whose status is still OK at
+load gets WRITE_ERROR when the writeback reports a write error. Only such
+entries pass on their sticky flags, and every other status carries zero
+flags. The write response of each record is kept per record tag with
+its error bit, and the producer index advances over acknowledged records in
+order. The write error event that feeds WRITE_ERRORS and
+IRQ_STATUS.WRITE_ERROR is raised as the producer passes a record, once for
+a WRITE_ERROR status and once for an error on the record's own write. A
+record with both holds the producer for one more cycle so that the event
+fires twice.

@@ -401,8 +401,7 @@ module mpim_lanes
     end else begin
       result_ready_valid_q <= complete_pop;
       flags_valid_q <= complete_pop && complete_head.last;
-      active_q <= |(skew_valid_q[SkewDepth-1:LaneReadLatency]
-                    & ~skew_ghost_q[SkewDepth-1:LaneReadLatency]);
+      active_q <= skew_valid_q[LaneReadLatency] && !skew_ghost_q[LaneReadLatency];
     end
   end
 

@@ -188,40 +188,65 @@ module mpim_seq_record
   // acknowledged records and the producer index
   logic [NumPorts-1:0] done_valid_q;
   logic [NumPorts-1:0][RecordTagW-1:0] done_tag_q;
+  logic [NumPorts-1:0] done_err_q;
   logic [RecordTags-1:0] acked_q;
   logic [RecordTags-1:0] acked_set;
+  logic [RecordTags-1:0] errored_set;
+  logic [RecordTags-1:0] fired_mask;
+  logic [RecordTags-1:0] tag_status_error_q;
+  logic [RecordTags-1:0] tag_write_error_q;
+  logic [RecordTagW-1:0] producer_tag;
+  logic producer_acked;
+  logic producer_status_error;
+  logic producer_write_error;
+  logic second_error_q;
   logic producer_advance;
 
   always_comb begin
-    acked_set = '0;
+    acked_set   = '0;
+    errored_set = '0;
     for (int port = 0; port < NumPorts; port++) begin
       if (done_valid_q[port]) begin
-        acked_set[done_tag_q[port]] = 1'b1;
+        acked_set[done_tag_q[port]]   = 1'b1;
+        errored_set[done_tag_q[port]] = done_err_q[port];
       end
     end
   end
 
-  assign producer_advance = acked_q[producer_q[RecordTagW-1:0]];
+  assign fired_mask = RecordTags'(record_fire_o) << rec2_request_q.tag;
+  assign producer_tag = producer_q[RecordTagW-1:0];
+  assign producer_acked = acked_q[producer_tag];
+  assign producer_status_error = tag_status_error_q[producer_tag];
+  assign producer_write_error = tag_write_error_q[producer_tag];
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // a record counts as written whatever its own write response
-  record_rsp_t [NumPorts-1:0] done_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign done_unused = rec_done_i;
+  // A WRITE_ERROR record whose own write also failed gives two write error events, so the
+  // producer holds it for one more cycle to count the second.
+  assign producer_advance = producer_acked
+                         && !(producer_status_error && producer_write_error && !second_error_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= '0;
       done_tag_q <= '0;
+      done_err_q <= '0;
       acked_q <= '0;
+      tag_status_error_q <= '0;
+      tag_write_error_q <= '0;
+      second_error_q <= 1'b0;
       producer_q <= '0;
     end else begin
       done_valid_q <= rec_done_valid_i;
       for (int port = 0; port < NumPorts; port++) begin
         done_tag_q[port] <= rec_done_i[port].tag;
+        done_err_q[port] <= rec_done_i[port].err;
       end
-      acked_q <= (acked_q | acked_set)
-               & ~(RecordTags'(producer_advance) << producer_q[RecordTagW-1:0]);
+      acked_q <= (acked_q | acked_set) & ~(RecordTags'(producer_advance) << producer_tag);
+      if (record_fire_o) begin
+        tag_status_error_q[rec2_request_q.tag] <= (rec2_status_q == StatusWriteError);
+      end
+      tag_write_error_q <= (tag_write_error_q & ~fired_mask) | errored_set;
+      second_error_q <= producer_acked && producer_status_error && producer_write_error
+                     && !second_error_q;
       if (producer_advance) begin
         producer_q <= producer_q + 1'b1;
       end
@@ -244,7 +269,7 @@ module mpim_seq_record
       ring_wait_q <= record_waiting && !ring_room;
       record_posted_q <= producer_advance;
       cancelled_q <= record_fire_o && (rec2_status_q == StatusCancelled);
-      write_error_q <= record_fire_o && (rec2_status_q == StatusWriteError);
+      write_error_q <= producer_acked && (producer_status_error || producer_write_error);
     end
   end
 

@@ -468,7 +468,9 @@ module mpim_sequencer
       OperandD: load_base = info_q[load_index].dst;
       default:  load_base = '0;
     endcase
-    load_flags = op_is_fp(info_q[load_index].opcode) ? flags_q[load_index] : '0;
+    // an entry still at OK also yields the WRITE_ERROR records, the only other status with flags
+    load_flags = (op_is_fp(info_q[load_index].opcode) && (status_q[load_index] == StatusOk)) ?
+        flags_q[load_index] : '0;
   end
 
   // records

@@ -60,22 +60,47 @@ module mpim_engine_checker
 
   // queue view
   ptr_t head;
+  ptr_t tail;
+  ptr_t tail_q;
   ptr_t visible_count;
   idx_t head_index;
+  idx_t entered_index;
   logic [QueueDepth-1:0] visible;
+  logic [QueueDepth-1:0] started;
+  logic [QueueDepth-1:0] started_q;
+  logic [QueueDepth-1:0] running;
+  logic [QueueDepth-1:0] stopped;
 
   assign head = seq_head_ptr[PtrW-1:0];
+  assign tail = seq_tail_ptr[PtrW-1:0];
   assign head_index = head[IdxW-1:0];
-  assign visible_count = ptr_t'(seq_tail_ptr[PtrW-1:0] - head);
+  assign entered_index = tail_q[IdxW-1:0];
+  assign visible_count = ptr_t'(tail - head);
 
+  // the run bit of an entry in its first cycle in the table is its accept-time status
   always_comb begin
+    started = started_q;
+    if (tail != tail_q) begin
+      started[entered_index] = seq_cmd_table[entered_index].run;
+    end
     for (int entry = 0; entry < QueueDepth; entry++) begin
       visible[entry] = ptr_t'(idx_t'(idx_t'(entry) - head_index)) < visible_count;
+      running[entry] = visible[entry] && seq_cmd_table[entry].run;
+      stopped[entry] = visible[entry] && started[entry] && !seq_cmd_table[entry].run;
     end
   end
 
-  // the sector index of an operand at a sector address. The run bit is left out because a
-  // command cancelled in flight can still have a read on its way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+      started_q <= '0;
+    end else begin
+      tail_q <= tail;
+      started_q <= started;
+    end
+  end
+
+  // the sector index of an operand at a sector address
   function automatic logic owns(cmd_info_t info, int unsigned operand, sector_addr_t sector,
                                 output sector_idx_t index);
     sector_addr_t base;
@@ -119,28 +144,35 @@ module mpim_engine_checker
     end
   end
 
-  // an access belongs to the oldest visible command that still owes it
+  // An access belongs to the oldest running command that still owes it. A read that no running
+  // command owes goes to the oldest stopped one, because a command cancelled or faulted in
+  // flight can still have reads on their way from before it stopped. A command that never ran
+  // owns nothing.
   function automatic owner_t find_owner(
-      sector_addr_t sector, logic write, logic [QueueDepth-1:0] live, idx_t from,
-      cmd_info_t [QueueDepth-1:0] table_, sectors_t [QueueDepth-1:0][2:0] taken);
+      sector_addr_t sector, logic write, logic [QueueDepth-1:0] live,
+      logic [QueueDepth-1:0] fallback_live, idx_t from, cmd_info_t [QueueDepth-1:0] table_,
+      sectors_t [QueueDepth-1:0][2:0] taken);
     owner_t owner;
+    owner_t fallback;
     owner = '0;
+    fallback = '0;
     for (int age = QueueDepth - 1; age >= 0; age--) begin
       idx_t entry;
       entry = idx_t'(from + idx_t'(age));
       for (int operand = OpD; operand >= OpA; operand--) begin
         sector_idx_t index;
-        if ((operand == OpD) == write && live[entry] && owns(
+        if ((operand == OpD) == write && (live[entry] || fallback_live[entry]) && owns(
                 table_[entry], operand, sector, index
             ) && !taken[entry][operand][index]) begin
-          owner.found   = 1'b1;
-          owner.entry   = entry;
-          owner.operand = 2'(operand);
-          owner.sector  = index;
+          if (live[entry]) begin
+            owner = '{found: 1'b1, entry: entry, operand: 2'(operand), sector: index};
+          end else begin
+            fallback = '{found: 1'b1, entry: entry, operand: 2'(operand), sector: index};
+          end
         end
       end
     end
-    return owner;
+    return owner.found ? owner : fallback;
   endfunction
 
   logic [NumPorts-1:0] ar_fire;
@@ -169,10 +201,17 @@ module mpim_engine_checker
       b_fire[port] = m_axi_bvalid[port] && m_axi_bready[port] && m_axi_bid[port] == VaultAwIdEngine;
       link_taken[port] = fetch_opbuf_link_valid[port] && opbuf_fetch_link_done[port]
                       && opbuf_fetch_link_ok[port];
-      ar_owner[port] = find_owner(m_axi_araddr[port][AddrW-1:SectorOffW], 1'b0, visible, head_index,
-                                  seq_cmd_table, taken);
-      aw_owner[port] = find_owner(m_axi_awaddr[port][AddrW-1:SectorOffW], 1'b1, visible, head_index,
-                                  seq_cmd_table, taken);
+      ar_owner[port] = find_owner(
+        m_axi_araddr[port][AddrW-1:SectorOffW],
+        1'b0,
+        running,
+        stopped,
+        head_index,
+        seq_cmd_table,
+        taken
+      );
+      aw_owner[port] = find_owner(m_axi_awaddr[port][AddrW-1:SectorOffW], 1'b1, running, '0,
+                                  head_index, seq_cmd_table, taken);
     end
   end
 

@@ -27,6 +27,8 @@ module mpim_invariants_checker
     input logic                         regs_seq_halt_clear,
     input logic                         seq_regs_halted,
     input logic        [          31:0] seq_regs_ring_producer,
+    input logic        [          31:0] regs_seq_ring_consumer,
+    input logic        [           4:0] regs_seq_ring_size_log2,
     input cmd_info_t   [QueueDepth-1:0] seq_cmd_table,
     input cmd_ptr_t                     seq_head_ptr,
     input cmd_ptr_t                     seq_tail_ptr,
@@ -34,6 +36,7 @@ module mpim_invariants_checker
     input logic        [QueueDepth-1:0] seq_src_wait,
     input logic        [QueueDepth-1:0] host_seq_wait,
     input cmd_ptr_t                     lanes_seq_done_ptr,
+    input logic        [QueueDepth-1:0] seq_data_complete,
     input logic        [QueueDepth-1:0] fetch_seq_src_done,
     input read_err_t   [QueueDepth-1:0] fetch_seq_read_err,
     input logic        [QueueDepth-1:0] wb_seq_write_done,
@@ -267,11 +270,13 @@ module mpim_invariants_checker
     |-> record_data.status inside {StatusReadError, StatusCancelled});
 
   // progress of the oldest entry, checked only while its environment answers in time
+  localparam int unsigned NumOwed = 7;
+
   logic [RecordTags-1:0] record_owed_q;
   logic [RecordTags-1:0] record_acked;
   logic head_visible;
-  logic [5:0] owed;
-  timer_t [5:0] owed_timer_q;
+  logic [NumOwed-1:0] owed;
+  timer_t [NumOwed-1:0] owed_timer_q;
   timer_t retire_timer_q;
   logic slow_q;
 
@@ -295,6 +300,10 @@ module mpim_invariants_checker
   assign owed[4] = (seq_vp_rec_valid != '0) && !record_fire;
   assign owed[5] = record_owed_q[seq_regs_ring_producer[RecordTagW-1:0]]
                 && !record_acked[seq_regs_ring_producer[RecordTagW-1:0]];
+  // a finished head whose record finds the ring full waits for software to consume a record
+  assign owed[6] = head_visible && seq_data_complete[head_index]
+                && ((record_count_q - regs_seq_ring_consumer)
+                    >= (SeqW'(1) << regs_seq_ring_size_log2));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,7 +314,7 @@ module mpim_invariants_checker
     end else begin
       record_owed_q <= (record_owed_q & ~record_acked)
                      | ({RecordTags{record_fire}} & (RecordTags'(1) << seq_vp_rec.tag));
-      for (int index = 0; index < 6; index++) begin
+      for (int index = 0; index < NumOwed; index++) begin
         owed_timer_q[index] <= (owed[index] && (index >= 4 || !record_fire))
                              ? owed_timer_q[index] + 1'b1 : '0;
       end
@@ -314,7 +323,7 @@ module mpim_invariants_checker
         slow_q <= 1'b0;
       end else begin
         retire_timer_q <= retire_timer_q + 1'b1;
-        for (int index = 0; index < 6; index++) begin
+        for (int index = 0; index < NumOwed; index++) begin
           if (owed[index] && owed_timer_q[index] >= timer_t'(ServiceBound)) begin
             slow_q <= 1'b1;
           end

@@ -512,6 +512,7 @@ module tb_mpim_sequencer;
     int tag;
     int seq;
     int due;
+    bit err;
   } ack_t;
   ack_t acks[$];
 
@@ -936,6 +937,8 @@ module tb_mpim_sequencer;
     if ((rec_valid & ready_next) != 0) begin
       record_t r;
       command_t c;
+      fp_flags_t flags_expected;
+      bit record_err;
       int e;
       int slot;
       logic [AddrW-1:0] addr;
@@ -958,8 +961,10 @@ module tb_mpim_sequencer;
             c.fault_operand.name(),
             c.fault_addr
             ));
-      check(CheckRecord, r.flags == (is_fp_op(c.desc.opcode) ? c.flags : 4'h0), $sformatf(
-            "seq %0d flags %h, expected %h", fired, r.flags, c.flags));
+      flags_expected = (is_fp_op(c.desc.opcode) && c.status inside {StatusOk, StatusWriteError})
+                     ? c.flags : 4'h0;
+      check(CheckRecord, r.flags == flags_expected, $sformatf(
+            "seq %0d flags %h, expected %h", fired, r.flags, flags_expected));
       check(CheckRecord,
             r.reserved_255_128 == '0 && r.reserved_127_104 == '0 && r.reserved_63_62 == '0,
             "reserved record bits");
@@ -1002,8 +1007,10 @@ module tb_mpim_sequencer;
       if (c.status[3]) expect_faults++;
       if (c.status == StatusCancelled) expect_cancelled++;
       if (c.status == StatusWriteError) expect_write_errors++;
+      record_err = chance(knob_write_err_pct);
+      if (record_err) expect_write_errors++;
       acks.push_back('{port: int'($clog2(rec_valid)), tag: int'(rec.tag), seq: fired,
-                     due: cycle + rand_range(1, knob_ack_delay)});
+                     due: cycle + rand_range(1, knob_ack_delay), err: record_err});
       entry_new[e] = 1'b0;
       outstanding++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -1017,6 +1024,7 @@ module tb_mpim_sequencer;
       if (acks[i].due <= cycle && !rec_done_valid[acks[i].port]) begin
         rec_done_valid[acks[i].port] = 1'b1;
         rec_done[acks[i].port].tag = record_tag_t'(acks[i].tag);
+        rec_done[acks[i].port].err = acks[i].err;
         acked[acks[i].seq] = 1'b1;
         outstanding--;
         acks.delete(i);
