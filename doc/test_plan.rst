@@ -78,14 +78,16 @@ These checks run in every top-level test.
        ENGINE_READ_TAGS and its range check
    * - ``mpim_engine_checker``
      - Bound to ``mpim_top``: every engine read and every accepted link
-       names a source sector that the oldest visible command owing it has
-       not yet read or linked, and every engine write a destination sector
-       not yet written. A record with OK or WRITE_ERROR follows the return
-       of every read or a link for each source sector, and the write and
-       acknowledgement of each destination sector, of its command. A
-       READ_ERROR record names the lowest erring sector, source A first, a
-       command with a read error ends with READ_ERROR or CANCELLED, and a
-       faulting or cancelled command has written nothing
+       names a source sector not yet read or linked by the oldest running
+       command owing it, or by the oldest command stopped in flight when no
+       running command owes it. Every engine write names a destination
+       sector of a running command not yet written. A command that never
+       ran owns no read or write. A record with OK or WRITE_ERROR follows
+       the return of every read or a link for each source sector, and the
+       write and acknowledgement of each destination sector, of its
+       command. A READ_ERROR record names the lowest erring sector, source
+       A first, a command with a read error ends with READ_ERROR or
+       CANCELLED, and a faulting or cancelled command has written nothing
 
 Main path
 ---------
