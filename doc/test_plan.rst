@@ -431,6 +431,85 @@ test lasts long enough to be seen at the ports.
        record must name the sector that the model gives
      - ``read_error_order``
 
+Acceptance order, records and counters
+--------------------------------------
+
+A descriptor is ordered against APB writes, and counts for BUSY, from the
+cycle of its AW and W handshake. The acceptance tests race one FILL
+against one APB write. The lead of the write is swept so that it completes
+from at least three cycles before to at least ten cycles after the
+descriptor's acceptance. The sweep is then repeated with the descriptor
+held in the host port, behind a host write (ID 1) whose B the vault keeps
+for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
+there the write completes up to at least 30 cycles after the acceptance.
+The model applies the write and the descriptor in the order of their
+handshakes, with the descriptor first when both fall in one cycle, and
+gives the status from that order. Each test prints the offsets it reached
+and fails when they do not span both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Case
+     - What the test does
+     - Test
+   * - HALT_CLEAR
+     - HALTED is set by an INVALID descriptor before each race. The FILL
+       is CANCELLED when it is accepted up to the cycle in which the clear
+       completes, and runs when accepted later
+     - ``accept_halt_clear``
+   * - context enable
+     - CTX_ENABLE bit 5 is set, and in a second sweep cleared, against a
+       FILL of context 5, which is CONTEXT_DISABLED exactly when accepted
+       with the bit clear
+     - ``accept_enable``
+   * - region table
+     - Regions 0 and 1 grant everything around a 16-sector window, and
+       region 2 grants the window by one CTRL write, or revokes it. The
+       FILL in the window gets REGION_FAULT when accepted without the grant
+     - ``accept_region``
+   * - BUSY and BUSY_CYCLES
+     - STATUS is polled while a FILL waits behind held write pieces and
+       while one is accepted alone. Every poll between the acceptance and
+       the record write must show BUSY. BUSY_CYCLES, cleared before each
+       round, must lie within two cycles of the span of busy polls and of
+       the span between the idle polls around them
+     - ``accept_busy``
+   * - record write errors
+     - The ring holds 32 records (RING_SIZE 5) and the vault answers every
+       write to ring sectors 1 and 3 with SLVERR or DECERR, under 100 short
+       FILLs and zero-length COPYs. WRITE_ERRORS must equal the model's
+       count, which adds one for every WRITE_ERROR record and one for every
+       record write that got an error, and IRQ_STATUS.WRITE_ERROR must be
+       set. Every record must still be counted by RING_PRODUCER
+     - ``record_write_errors``
+   * - FP flags of stopped commands
+     - An FMUL of 512 bytes of binary32 whose elements all overflow. In the
+       first case source A's second sector answers with an error held for
+       150 cycles, and in the second an older COPY's source read is held
+       with an error for 300 cycles. LANES_ACTIVE must show a computed
+       sector before the release, and the READ_ERROR and CANCELLED records
+       must carry no flags. A clean FMUL after the clear carries OF and NX.
+       Full build only
+     - ``record_fp_flags``
+   * - full ring held
+     - With RING_SIZE 0 and no consumer, one record is written and a full
+       queue of FILLs and zero-length COPYs waits for 600 cycles with the
+       bound checkers on. RING_PRODUCER must stay at one
+     - ``ring_full_hold``
+   * - disabled commands among running ones
+     - CTX_ENABLE is 0x00FF and the ring holds one record, so that records
+       wait for the consumer. Twelve rounds interleave FILLs and COPYs of
+       disabled contexts with FILLs, COPYs and adds of enabled contexts on
+       the same and overlapping sectors
+     - ``ctx_disabled_overlap``
+   * - write after a cancelled command
+     - A COPY with a read error, a FILL of sector range S that it cancels,
+       HALT_CLEAR, and then a FILL or a COPY that writes S, with records
+       waiting for a ring of one record. Six rounds
+     - ``cancel_then_write``
+
 Random tests
 ------------
 
@@ -473,7 +552,8 @@ fails when the figure misses the limit of ``interface.rst``.
      - LANES_ACTIVE over the cycles from the first R beat of the first
        command's sector 0 of A or B, whichever is later, to the last engine
        W beat. That window contains the specified one, so the figure is
-       never above the specified one
+       never above the specified one. LANES_ACTIVE must equal the sectors
+       that the commands computed (1,536 for 24 adds of 16 KiB)
      - ``target_lanes``, with ``+ALIGNED`` for 8 KiB aligned operands
    * - vault data-beat slots
      - R and W beats over all ports divided by 32 times the cycles from the

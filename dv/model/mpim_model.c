@@ -146,6 +146,7 @@ static struct {
   size_t early_ack_count;
   size_t early_ack_capacity;
   struct irq_bit irq[IRQ_COUNT];
+  uint64_t write_error_count;
 } model;
 
 static uint8_t a_bytes[MAX_LENGTH];
@@ -273,14 +274,6 @@ static void irq_cause(int bit) {
   irq->will_set = 1;
 }
 
-// a cause the specification leaves open, such as an error on a record write
-static void irq_maybe(int bit) {
-  struct irq_bit *irq = &model.irq[bit];
-  if (irq->known && irq->value) return;
-  irq->known = 0;
-  irq->pending = 1;
-}
-
 // a clear that may have come before or after a pending cause leaves the bit
 // unknown until the next clear or cause
 static void irq_clear(int bit) {
@@ -329,6 +322,7 @@ static void registers_reset(void) {
   memset(model.region_limit, 0, sizeof(model.region_limit));
   memset(model.region_ctrl, 0, sizeof(model.region_ctrl));
   model.cancel_mode = 0;
+  model.write_error_count = 0;
 }
 
 static int apb_mapped(uint32_t addr) {
@@ -629,8 +623,14 @@ static void record_append(const struct descriptor *d, const struct outcome *out)
 
   irq_cause(IRQ_COMPLETION);
   if (is_fault(out->status)) irq_cause(IRQ_FAULT);
-  if (out->status == STATUS_WRITE_ERROR) irq_cause(IRQ_WRITE_ERROR);
-  if (write_error_at(entry->record_addr)) irq_maybe(IRQ_WRITE_ERROR);
+  if (out->status == STATUS_WRITE_ERROR) {
+    irq_cause(IRQ_WRITE_ERROR);
+    model.write_error_count++;
+  }
+  if (write_error_at(entry->record_addr)) {
+    irq_cause(IRQ_WRITE_ERROR);
+    model.write_error_count++;
+  }
 }
 
 // dpi entry points
@@ -827,6 +827,7 @@ void mpim_model_apb_write(int addr, int data) {
   switch (offset) {
     case REG_CONTROL:
       if (value & 1) model.cancel_mode = 0;
+      if (value & 2) model.write_error_count = 0;
       break;
     case REG_CTX_ENABLE: model.ctx_enable = value & CTX_ENABLE_MASK; break;
     case REG_ENGINE_READ_TAGS: model.engine_read_tags = value; break;
@@ -881,6 +882,9 @@ int mpim_model_apb_read_expect(int addr, int *data) {
 }
 
 int mpim_model_record_count(void) { return (int)model.record_count; }
+
+// WRITE_ERRORS once every record issued so far is acknowledged
+long long mpim_model_write_errors(void) { return (long long)model.write_error_count; }
 
 void mpim_model_record(int n, svBitVecVal *rec) {
   memset(rec, 0, RECORD_BYTES);

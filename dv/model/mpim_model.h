@@ -30,6 +30,7 @@ int mpim_model_apb_write_expect(int addr, int data, int strb);
 int mpim_model_apb_read_expect(int addr, int *data);
 
 int mpim_model_record_count(void);
+long long mpim_model_write_errors(void);
 void mpim_model_record(int n, svBitVecVal *rec);
 void mpim_model_records_acknowledged(int producer);
 void mpim_model_record_acknowledged(int n);

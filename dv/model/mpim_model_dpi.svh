@@ -64,6 +64,7 @@ import "DPI-C" function int mpim_model_apb_read_expect(
 );
 
 import "DPI-C" function int mpim_model_record_count();
+import "DPI-C" function longint mpim_model_write_errors();
 import "DPI-C" function void mpim_model_record(
   input int n,
   output bit [255:0] rec

@@ -851,3 +851,15 @@ endtask
 `include "mpim_tb_tests_link.svh"
 `include "mpim_tb_tests_lanelink.svh"
 `include "mpim_tb_tests_xlink.svh"
+
+`include "mpim_tb_tests_accept.svh"
+`include "mpim_tb_tests_records.svh"
+`MPIM_TB_TEST(accept_halt_clear)
+`MPIM_TB_TEST(accept_enable)
+`MPIM_TB_TEST(accept_region)
+`MPIM_TB_TEST(accept_busy)
+`MPIM_TB_TEST(record_write_errors)
+`MPIM_TB_TEST(record_fp_flags)
+`MPIM_TB_TEST(ring_full_hold)
+`MPIM_TB_TEST(ctx_disabled_overlap)
+`MPIM_TB_TEST(cancel_then_write)

@@ -197,8 +197,8 @@ task automatic test_target_lanes();
   $display("LANES_ACTIVE %0d, LANES_OPERAND_WAIT %0d, window %0d to %0d, last record beat %0d, most RREADY-low cycles %0d",
            lanes_active, operand_wait, start, last_sector_write_beat, last_write_beat,
            most_rready_low);
-  if (lanes_active < 24 * 64) tb_error($sformatf("LANES_ACTIVE %0d below %0d sectors",
-                                                 lanes_active, 24 * 64));
+  if (lanes_active != 24 * 64)
+    tb_error($sformatf("LANES_ACTIVE %0d, the commands computed %0d sectors", lanes_active, 24 * 64));
   $display("MEASURE lanes_active_to_last_record %0.4f",
            real'(lanes_active) / real'(last_write_beat - start + 1));
   figure = real'(lanes_active) / real'(last_sector_write_beat - start + 1);

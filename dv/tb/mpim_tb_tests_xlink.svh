@@ -54,8 +54,9 @@ task automatic lanes_report(string name, logic [39:0] first_a, logic [39:0] firs
   end
   start = sector_first_beat[first_a[39:8]] > sector_first_beat[first_b[39:8]] ?
       sector_first_beat[first_a[39:8]] : sector_first_beat[first_b[39:8]];
-  if (lanes_active < lane_sectors)
-    tb_error($sformatf("LANES_ACTIVE %0d below %0d sectors", lanes_active, lane_sectors));
+  if (lanes_active != lane_sectors)
+    tb_error($sformatf("LANES_ACTIVE %0d, the commands computed %0d sectors", lanes_active,
+                       lane_sectors));
   $display("MEASURE %s %0.4f (LANES_ACTIVE %0d, %0d sectors, cycles %0d to %0d)", name,
            real'(lanes_active) / real'(last_sector_write_beat - start + 1), lanes_active,
            lane_sectors, start, last_sector_write_beat);
