@@ -1,5 +1,4 @@
-// a descriptor raced against one apb write, with the descriptor accepted on its own or held in
-// the host port behind write pieces that wait for a response the vault keeps
+// cycles for which the vault keeps the response that the held write pieces wait for
 localparam int unsigned AcceptHoldCycles = 300;
 localparam logic [7:0] AcceptDescriptorId = 8'h09;
 
@@ -99,6 +98,7 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   host_txn txn;
   logic [511:0] desc = make_descriptor(OpFill, TypeU32, 512, 0, 0, 64'(target), random64(), 0, 0,
                                        4'd5);
+  logic [15:0] tag;
   race_prepare(kind);
   accept_race_addr = race_addr(kind);
   wait_host_idle();
@@ -107,6 +107,7 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   fork
     begin
       repeat (lead < 0 ? -lead : 0) @(posedge clk_i);
+      tag = next_tag;
       txn = accept_descriptor(desc);
       wait_accepted(txn);
       if (held) begin
@@ -121,8 +122,15 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   join
 
   offset = int'(accept_apb_write_cycle - txn.accept_cycle);
-  if (verbose) $display("race %s lead %0d offset %0d held %0d", kind.name(), lead, offset, held);
   clear_if_halted();
+
+  foreach (records_seen[n]) begin
+    if (records_seen[n][47:32] != tag) continue;
+    if (records_seen[n][55:52] != 4'(txn.status))
+      tb_error($sformatf("%s%s: apb write completed %0d cycles after the descriptor's acceptance, status %0h, model %0h",
+                         kind.name(), held ? " behind held pieces" : "", offset, records_seen[n][55:52],
+                         txn.status));
+  end
 endtask
 
 // the model orders the descriptor against the write by the cycles of both handshakes, so each

@@ -45,10 +45,32 @@ task automatic expect_lanes_busy(string step);
   if (lanes_active == 0) tb_error($sformatf("%s: no sector computed before the fault", step));
 endtask
 
+// an fmul whose read of a later sector fails after its earlier sectors were computed
+task automatic fp_read_error_case(int unsigned length, int unsigned bad_offset, bit on_b,
+                                  int unsigned hold_cycles);
+  logic [39:0] a = alloc(length);
+  logic [39:0] b = alloc(length);
+  logic [39:0] d = alloc(length);
+  logic [31:0] bad = (on_b ? b[39:8] : a[39:8]) + bad_offset;
+  preload_largest(a, length);
+  preload_largest(b, length);
+  preload_random(d, length);
+  wait_host_idle();
+  apb.write(RegControl, 32'h2);
+  inject_error(bad, 1'b0);
+  vault_hold_read_sector[bad] = 1'b1;
+  issue(make_descriptor(OpFmul, TypeF32, 40'(length), 64'(a), 64'(b), 64'(d)));
+  repeat (hold_cycles) @(posedge clk_i);
+  expect_lanes_busy("read error");
+  vault_hold_read_sector.delete(bad);
+  clear_fault();
+  wait_idle();
+endtask
+
 task automatic test_record_fp_flags();
-  logic [39:0] a = alloc(512);
-  logic [39:0] b = alloc(512);
-  logic [39:0] d = alloc(512);
+  logic [39:0] a;
+  logic [39:0] b;
+  logic [39:0] d;
   logic [39:0] copy_src = alloc(512);
   logic [39:0] copy_dst = alloc(512);
   if (!FpEnable) begin
@@ -56,23 +78,13 @@ task automatic test_record_fp_flags();
     return;
   end
   setup();
-  preload_largest(a, 512);
-  preload_largest(b, 512);
-  preload_random(d, 512);
   preload_random(copy_src, 512);
   preload_random(copy_dst, 512);
-  wait_host_idle();
 
-  // the first sector is computed before the error of A's second sector returns
-  apb.write(RegControl, 32'h2);
-  inject_error(a[39:8] + 1, 1'b0);
-  vault_hold_read_sector[a[39:8]+1] = 1'b1;
-  issue(make_descriptor(OpFmul, TypeF32, 512, 64'(a), 64'(b), 64'(d)));
-  repeat (150) @(posedge clk_i);
-  expect_lanes_busy("read error");
-  vault_hold_read_sector.delete(a[39:8] + 1);
-  clear_fault();
-  wait_idle();
+  fp_read_error_case(512, 1, 1'b0, 150);
+  fp_read_error_case(1024, 3, 1'b0, 300);
+  fp_read_error_case(512, 1, 1'b1, 150);
+  fp_read_error_case(2048, 5, 1'b1, 400);
 
   // an older copy faults while the multiply's sectors are computed
   a = alloc(512);
