@@ -474,7 +474,8 @@ and fails when they do not span both sides.
        while one is accepted alone. Every poll between the acceptance and
        the record write must show BUSY. BUSY_CYCLES, cleared before each
        round, must lie within two cycles of the span of busy polls and of
-       the span between the idle polls around them
+       the span between the idle polls around them, and must cover the
+       cycles from the acceptance to the record write
      - ``accept_busy``
    * - record write errors
      - The ring holds 32 records (RING_SIZE 5) and the vault answers every

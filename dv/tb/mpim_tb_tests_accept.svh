@@ -205,6 +205,7 @@ task automatic test_accept_busy();
     longint unsigned last_busy = 0;
     longint unsigned idle_before = 0;
     longint unsigned idle_after = 0;
+    int unsigned idle_polls = 0;
     logic [15:0] tag;
 
     apb.write(RegControl, 32'h2);
@@ -244,9 +245,12 @@ task automatic test_accept_busy();
     // every poll from acceptance to the record write sees BUSY
     foreach (accept_status_polls[poll]) begin
       bit busy = accept_status_polls[poll][1];
-      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy)
-        tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
-                           round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
+      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy) begin
+        if (idle_polls == 0)
+          tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
+                             round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
+        idle_polls++;
+      end
       if (busy) begin
         if (first_busy == 0) first_busy = poll;
         last_busy = poll;
@@ -256,6 +260,9 @@ task automatic test_accept_busy();
         idle_after = poll;
       end
     end
+    if (idle_polls > 0)
+      tb_error($sformatf("round %0d: %0d polls without BUSY while the descriptor was accepted",
+                         round, idle_polls));
     if (first_busy == 0 || idle_after == 0 || idle_before == 0) begin
       tb_error($sformatf("round %0d: no busy stretch between idle polls", round));
       continue;
@@ -267,5 +274,8 @@ task automatic test_accept_busy();
     if (busy_cycles + 2 < last_busy - first_busy + 1 || busy_cycles > idle_after - idle_before + 1)
       tb_error($sformatf("round %0d: BUSY_CYCLES %0d, polls give %0d to %0d", round, busy_cycles,
                          last_busy - first_busy + 1, idle_after - idle_before + 1));
+    if (busy_cycles + 2 < record_cycle - txn.accept_cycle)
+      tb_error($sformatf("round %0d: BUSY_CYCLES %0d, the record was written %0d cycles after the acceptance",
+                         round, busy_cycles, record_cycle - txn.accept_cycle));
   end
 endtask
