@@ -444,8 +444,9 @@ for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
 there the write completes up to at least 30 cycles after the acceptance.
 The model applies the write and the descriptor in the order of their
 handshakes, with the descriptor first when both fall in one cycle, and
-gives the status from that order. Each test prints the offsets it reached
-and fails when they do not span both sides.
+gives the status from that order. HALT_CLEAR is written after every race,
+so that a wrong status does not carry into the next one. Each test prints
+the offsets it reached and fails when they do not span both sides.
 
 .. list-table::
    :header-rows: 1
@@ -495,9 +496,10 @@ and fails when they do not span both sides.
        Full build only
      - ``record_fp_flags``
    * - full ring held
-     - With RING_SIZE 0 and no consumer, one record is written and a full
-       queue of FILLs and zero-length COPYs waits for 600 cycles with the
-       bound checkers on. RING_PRODUCER must stay at one
+     - With RING_SIZE 0 and no consumer, one record is written and
+       acknowledged, and then a full queue of FILLs and zero-length COPYs
+       waits for 600 cycles with the bound checkers on. RING_PRODUCER must
+       stay at one
      - ``ring_full_hold``
    * - disabled commands among running ones
      - CTX_ENABLE is 0x00FF and the ring holds one record, so that records

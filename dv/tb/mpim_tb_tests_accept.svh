@@ -44,11 +44,11 @@ task automatic hold_host_pieces(logic [39:0] sector_addr);
   foreach (pieces[i]) wait_accepted(pieces[i]);
 endtask
 
-task automatic clear_if_halted();
-  logic [31:0] status;
+// written whether or not HALTED is set, so that a race the block got wrong leaves the model
+// in step for the next one
+task automatic clear_after_race();
   wait_idle();
-  apb.read(RegStatus, status);
-  if (status[0]) apb.write(RegControl, 32'h1);
+  apb.write(RegControl, 32'h1);
 endtask
 
 // region 2 covers the racing destination, regions 0 and 1 grant everything around it
@@ -122,14 +122,13 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   join
 
   offset = int'(accept_apb_write_cycle - txn.accept_cycle);
-  clear_if_halted();
+  clear_after_race();
 
   foreach (records_seen[n]) begin
     if (records_seen[n][47:32] != tag) continue;
     if (records_seen[n][55:52] != 4'(txn.status))
-      tb_error($sformatf("%s%s: apb write completed %0d cycles after the descriptor's acceptance, status %0h, model %0h",
-                         kind.name(), held ? " behind held pieces" : "", offset, records_seen[n][55:52],
-                         txn.status));
+      tb_error($sformatf("%s, held %0d: apb write completed %0d cycles after the descriptor's acceptance, status %0h, model %0h",
+                         kind.name(), held, offset, records_seen[n][55:52], txn.status));
   end
 endtask
 

@@ -115,7 +115,13 @@ task automatic test_ring_full_hold();
   consumer_period = 20;
   setup(0);
   wait_host_idle();
-  for (int n = 0; n < int'(QueueDepth); n++) begin
+
+  // the first record fills the ring, and the others queue once it is acknowledged
+  operation(OpFill, TypeU32, 512);
+  wait_host_idle();
+  while (records_acknowledged == 0) @(posedge clk_i);
+  repeat (20) @(posedge clk_i);
+  for (int n = 1; n < int'(QueueDepth); n++) begin
     if (n % 2) issue(make_descriptor(OpCopy, TypeU32, 0, 0, 0, 0));
     else operation(OpFill, TypeU32, 512);
   end
