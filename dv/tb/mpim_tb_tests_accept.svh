@@ -1,5 +1,4 @@
-// a descriptor raced against one apb write, with the descriptor accepted on its own or held in
-// the host port behind write pieces that wait for a response the vault keeps
+// cycles for which the vault keeps the response that the held write pieces wait for
 localparam int unsigned AcceptHoldCycles = 300;
 localparam logic [7:0] AcceptDescriptorId = 8'h09;
 
@@ -45,11 +44,11 @@ task automatic hold_host_pieces(logic [39:0] sector_addr);
   foreach (pieces[i]) wait_accepted(pieces[i]);
 endtask
 
-task automatic clear_if_halted();
-  logic [31:0] status;
+// written whether or not HALTED is set, so that a race the block got wrong leaves the model
+// in step for the next one
+task automatic clear_after_race();
   wait_idle();
-  apb.read(RegStatus, status);
-  if (status[0]) apb.write(RegControl, 32'h1);
+  apb.write(RegControl, 32'h1);
 endtask
 
 // region 2 covers the racing destination, regions 0 and 1 grant everything around it
@@ -99,6 +98,7 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   host_txn txn;
   logic [511:0] desc = make_descriptor(OpFill, TypeU32, 512, 0, 0, 64'(target), random64(), 0, 0,
                                        4'd5);
+  logic [15:0] tag;
   race_prepare(kind);
   accept_race_addr = race_addr(kind);
   wait_host_idle();
@@ -107,6 +107,7 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   fork
     begin
       repeat (lead < 0 ? -lead : 0) @(posedge clk_i);
+      tag = next_tag;
       txn = accept_descriptor(desc);
       wait_accepted(txn);
       if (held) begin
@@ -121,8 +122,14 @@ task automatic race_once(race_kind_e kind, logic [39:0] target, logic [39:0] hel
   join
 
   offset = int'(accept_apb_write_cycle - txn.accept_cycle);
-  if (verbose) $display("race %s lead %0d offset %0d held %0d", kind.name(), lead, offset, held);
-  clear_if_halted();
+  clear_after_race();
+
+  foreach (records_seen[n]) begin
+    if (records_seen[n][47:32] != tag) continue;
+    if (records_seen[n][55:52] != 4'(txn.status))
+      tb_error($sformatf("%s, held %0d: apb write completed %0d cycles after the descriptor's acceptance, status %0h, model %0h",
+                         kind.name(), held, offset, records_seen[n][55:52], txn.status));
+  end
 endtask
 
 // the model orders the descriptor against the write by the cycles of both handshakes, so each
@@ -197,6 +204,7 @@ task automatic test_accept_busy();
     longint unsigned last_busy = 0;
     longint unsigned idle_before = 0;
     longint unsigned idle_after = 0;
+    int unsigned idle_polls = 0;
     logic [15:0] tag;
 
     apb.write(RegControl, 32'h2);
@@ -236,9 +244,12 @@ task automatic test_accept_busy();
     // every poll from acceptance to the record write sees BUSY
     foreach (accept_status_polls[poll]) begin
       bit busy = accept_status_polls[poll][1];
-      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy)
-        tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
-                           round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
+      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy) begin
+        if (idle_polls == 0)
+          tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
+                             round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
+        idle_polls++;
+      end
       if (busy) begin
         if (first_busy == 0) first_busy = poll;
         last_busy = poll;
@@ -248,6 +259,9 @@ task automatic test_accept_busy();
         idle_after = poll;
       end
     end
+    if (idle_polls > 0)
+      tb_error($sformatf("round %0d: %0d polls without BUSY while the descriptor was accepted",
+                         round, idle_polls));
     if (first_busy == 0 || idle_after == 0 || idle_before == 0) begin
       tb_error($sformatf("round %0d: no busy stretch between idle polls", round));
       continue;
@@ -259,5 +273,8 @@ task automatic test_accept_busy();
     if (busy_cycles + 2 < last_busy - first_busy + 1 || busy_cycles > idle_after - idle_before + 1)
       tb_error($sformatf("round %0d: BUSY_CYCLES %0d, polls give %0d to %0d", round, busy_cycles,
                          last_busy - first_busy + 1, idle_after - idle_before + 1));
+    if (busy_cycles + 2 < record_cycle - txn.accept_cycle)
+      tb_error($sformatf("round %0d: BUSY_CYCLES %0d, the record was written %0d cycles after the acceptance",
+                         round, busy_cycles, record_cycle - txn.accept_cycle));
   end
 endtask
