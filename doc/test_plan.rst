@@ -112,7 +112,7 @@ Main path
        interleaved across IDs and the most read bytes open at once
      - ``host_multi_id``
    * - return ring laps
-     - 3,000 host reads of 1 to 8 beats on 4 to 16 IDs over four
+     - 3,000 host reads of 1 to 8 beats on 12 to 20 IDs over four
        consecutive sectors, up to 60 host accesses open, vault latency
        uniform over 1 to 320 cycles, RREADY high in 70% of cycles, and a
        write of 1 to 4 beats to one of the sectors after every 200 reads.

@@ -114,7 +114,7 @@ end
 task automatic test_host_return_laps();
   logic [39:0] window = HostBase + 40'h8_0000;
   int unsigned reads = 3000;
-  int unsigned id_count = 4 + $urandom % 13;
+  int unsigned id_count = 12 + $urandom % 9;
   host_txn sent[$];
   int unsigned value;
   if (!$test$plusargs("LAT_MIN")) vault_latency_min = 1;
