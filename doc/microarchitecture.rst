@@ -579,15 +579,30 @@ acknowledged, or when a host read has returned all its data. A read with
 no hazard shows AR at the vault port two cycles after its handshake, and
 the vault port grants it in that cycle when a host read tag is free.
 
-A read with a wait moves to a four-entry hold table and returns to issue
-when its waits clear, so later reads that overlap nothing pass it. When
-the table is full, a read that must wait takes the place of a held read
-that is released in the same cycle. Reads of one ID issue in arrival
-order, so a later read of the ID of a held read also waits in the table,
-until every older read of its ID has issued all its pieces. A later read
-could otherwise fill the return buffer with data that cannot leave before
-the held read's data, which would then find no room. A write
-is accepted with its first W beat and its data goes to an eight-beat
+A read with a wait leaves the issue stage one cycle after it enters, for
+the hold entry of its read burst, and the next accepted read can enter the
+issue stage in that cycle. Every read burst has a hold entry, so later reads that overlap
+nothing pass any number of waiting reads. The entry keeps the read's wait
+masks and the start beat and length it was accepted with, and its page
+and first sector are taken from the hazard filter's range of the burst.
+Held reads whose waits have cleared are picked round-robin, one per cycle,
+into a register in front of the issue stage, and the read in that register
+enters the issue stage ahead of newly accepted reads as soon as it is free.
+
+Reads of one ID issue in arrival order, so a later read of the ID of a
+held read also waits in its hold entry until every older read of its ID
+has issued all its pieces. A later read could otherwise fill the return
+buffer with data that cannot leave before the held read's data, which
+would then find no room. Each read is linked for this to the youngest
+older read of its ID that has pieces, and waits until that read has issued
+its last piece. A read answered with SLVERR (an illegal burst or an
+aperture read) has no pieces and is not linked, so a read behind it waits
+for the reads ahead of it. The order of responses uses a second link per
+read, to the youngest older read of its ID whatever its kind, and write
+responses use the same table with every write treated as a burst without
+pieces.
+
+A write is accepted with its first W beat and its data goes to an eight-beat
 buffer. A write without a wait issues its sector pieces from the write
 issue stage in address order. A write with a wait is walked there one
 piece at a time. While it is walked, the write compares of the hazard
@@ -602,11 +617,10 @@ pass the held pieces. The write's single B is returned when every piece
 has its response, in order per ID. When all four hold entries are taken, a
 piece that must wait stays in the issue stage and later writes and
 descriptors wait behind it. Four entries hold a piece from each of four
-waiting writes, as the read hold table holds four reads, or the owed
-sectors of a 1 KiB write. Each entry is one sector of flops, so the bound
-is set by area. Later host accesses still compare against the whole range
-of a waiting write, so an access that meets only an already written piece
-waits for the whole write.
+waiting writes, or the owed sectors of a 1 KiB write. Each entry is one
+sector of flops, so the bound is set by area. Later host accesses still
+compare against the whole range of a waiting write, so an access that
+meets only an already written piece waits for the whole write.
 
 The write accept stage keeps the destination range of every descriptor
 from its acceptance until it has been handed to the sequencer or refused

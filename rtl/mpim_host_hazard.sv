@@ -62,6 +62,11 @@ module mpim_host_hazard
   output logic [ QueueDepth-1:0] read_wait_dst_o,
   output logic [WriteBursts-1:0] read_wait_write_o,
 
+  // range of a held read on its way back to issue
+  input  logic [ReadIdxW-1:0] read_held_idx_i,
+  output logic [   PageW-1:0] read_held_page_o,
+  output logic [         3:0] read_held_first_o,
+
   // write at the head of its accept stage
   input  logic [      PageW-1:0] write_check_page_i,
   input  logic [            3:0] write_check_first_i,
@@ -234,6 +239,8 @@ module mpim_host_hazard
 
   assign read_active_o  = read_active_q;
   assign write_active_o = write_active_q;
+  assign read_held_page_o = read_range_q[read_held_idx_i].page;
+  assign read_held_first_o = read_range_q[read_held_idx_i].first;
 
   // checks of the two accept heads, every compare in parallel
   host_range_t read_check;

@@ -7,7 +7,7 @@ module mpim_host_order
   input logic clk_i,
   input logic rst_ni,
 
-  // allocation, lowest free entry first
+  // allocation, lowest free entry first. An entry allocated as issued has no pieces.
   output logic               free_valid_o,
   output logic [   IdxW-1:0] free_idx_o,
   input  logic               alloc_i,
@@ -23,7 +23,7 @@ module mpim_host_order
   input logic [IdxW-1:0] release_idx_i,
 
   // entry state, the entries that become the oldest of their id in this cycle, and
-  // the entries whose older entries of the same id are all issued
+  // the entries whose older entries of the same id have all issued their pieces
   output logic [Entries-1:0]              head_o,
   output logic [Entries-1:0][HostIdW-1:0] id_o,
   output logic [Entries-1:0]              promote_o,
@@ -33,17 +33,25 @@ module mpim_host_order
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] tail_q;
   logic [Entries-1:0] wait_q;
+  logic [Entries-1:0] issue_tail_q;
   logic [Entries-1:0] issued_q;
   logic [Entries-1:0] issue_wait_q;
   logic [Entries-1:0] issue_wait_d;
   logic [Entries-1:0][HostIdW-1:0] id_q;
   logic [Entries-1:0][IdxW-1:0] prev_q;
+  logic [Entries-1:0][IdxW-1:0] issue_prev_q;
+  logic [Entries-1:0] id_match;
   logic [Entries-1:0] tail_match;
+  logic [Entries-1:0] issue_tail_match;
   logic link_valid;
   logic [IdxW-1:0] link_idx;
+  logic issue_link_valid;
+  logic [IdxW-1:0] issue_link_idx;
+  logic alloc_pieces;
 
   assign head_o = valid_q & ~wait_q;
   assign id_o   = id_q;
+  assign alloc_pieces = alloc_i && !alloc_issued_i;
 
   // lowest free entry
   always_comb begin
@@ -57,25 +65,36 @@ module mpim_host_order
     end
   end
 
-  // youngest entry of the same id, skipped when it leaves in this cycle
+  // youngest entry of the same id, and youngest of the same id with pieces, each skipped
+  // when it leaves in this cycle
   always_comb begin
     link_valid = 1'b0;
-    link_idx   = '0;
+    link_idx = '0;
+    issue_link_valid = 1'b0;
+    issue_link_idx = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      tail_match[entry] = valid_q[entry] && tail_q[entry] && (id_q[entry] == alloc_id_i) &&
+      id_match[entry] = valid_q[entry] && (id_q[entry] == alloc_id_i) &&
           !(release_i && (release_idx_i == IdxW'(entry)));
+      tail_match[entry] = id_match[entry] && tail_q[entry];
+      issue_tail_match[entry] = id_match[entry] && issue_tail_q[entry];
       if (tail_match[entry]) begin
         link_valid = 1'b1;
         link_idx   = IdxW'(entry);
       end
+      if (issue_tail_match[entry]) begin
+        issue_link_valid = 1'b1;
+        issue_link_idx   = IdxW'(entry);
+      end
     end
   end
 
-  // issue order within an id, so that a read never takes return space ahead of an
-  // older read of its id that is still held
+  // Issue order within an id, so that a read never takes return space ahead of an older
+  // read of its id that is still held. Entries without pieces stay out of this chain,
+  // because they never issue and would otherwise release the read behind them early.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      issue_wait_d[entry] = issue_wait_q[entry] && !(issued_i && (prev_q[entry] == issued_idx_i));
+      issue_wait_d[entry] = issue_wait_q[entry] &&
+          !(issued_i && (issue_prev_q[entry] == issued_idx_i));
     end
   end
 
@@ -93,6 +112,7 @@ module mpim_host_order
       valid_q <= '0;
       tail_q <= '0;
       wait_q <= '0;
+      issue_tail_q <= '0;
       issued_q <= '0;
       issue_wait_q <= '0;
     end else begin
@@ -101,9 +121,10 @@ module mpim_host_order
           valid_q[entry] <= 1'b1;
           tail_q[entry] <= 1'b1;
           wait_q[entry] <= link_valid;
+          issue_tail_q[entry] <= !alloc_issued_i;
           issued_q[entry] <= alloc_issued_i;
-          issue_wait_q[entry] <= link_valid && !issued_q[link_idx] &&
-              !(issued_i && (issued_idx_i == link_idx));
+          issue_wait_q[entry] <= alloc_pieces && issue_link_valid &&
+              !issued_q[issue_link_idx] && !(issued_i && (issued_idx_i == issue_link_idx));
         end else begin
           issue_wait_q[entry] <= issue_wait_d[entry];
           if (issued_i && (issued_idx_i == IdxW'(entry))) begin
@@ -115,6 +136,9 @@ module mpim_host_order
           if (alloc_i && tail_match[entry]) begin
             tail_q[entry] <= 1'b0;
           end
+          if (alloc_pieces && issue_tail_match[entry]) begin
+            issue_tail_q[entry] <= 1'b0;
+          end
           if (promote_o[entry]) begin
             wait_q[entry] <= 1'b0;
           end
@@ -123,12 +147,13 @@ module mpim_host_order
     end
   end
 
-  // id and predecessor
+  // id and predecessors
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < Entries; entry++) begin
       if (alloc_i && (free_idx_o == IdxW'(entry))) begin
-        id_q[entry]   <= alloc_id_i;
+        id_q[entry] <= alloc_id_i;
         prev_q[entry] <= link_idx;
+        issue_prev_q[entry] <= issue_link_idx;
       end
     end
   end

@@ -8,8 +8,7 @@ module mpim_host_port
   parameter int unsigned ReadBursts = 128,
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned WriteBufferBeats = 8,
-  parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4
+  parameter int unsigned QueueDepth = DefQueueDepth
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -74,8 +73,8 @@ module mpim_host_port
   // piece ids carry a return granule or a write entry
   if ((ReturnGranules > (1 << HostPieceW)) || (WriteBursts > (1 << HostPieceW)) ||
       (ReturnGranules < 8) || ((ReturnGranules & (ReturnGranules - 1)) != 0) ||
-      (ReadBursts < 2) || (WriteBursts < 2) || (HoldEntries < 2)) begin : g_bad_sizes
-    $error("unsupported ReturnGranules, ReadBursts, WriteBursts or HoldEntries");
+      (ReadBursts < 2) || (WriteBursts < 2)) begin : g_bad_sizes
+    $error("unsupported ReturnGranules, ReadBursts or WriteBursts");
   end
 
   // hazard filter state
@@ -110,6 +109,9 @@ module mpim_host_port
   logic [WriteBursts-1:0] read_check_writes;
   logic [QueueDepth-1:0] racc_wait_dst;
   logic [WriteBursts-1:0] racc_wait_write;
+  logic [ReadIdxW-1:0] read_held_burst;
+  page_t read_held_page;
+  logic [3:0] read_held_first;
   logic [GranW-1:0] ring_head;
   logic [3:0] ring_room;
   logic ring_reserve;
@@ -153,8 +155,7 @@ module mpim_host_port
     .ReturnGranules(ReturnGranules),
     .ReadBursts(ReadBursts),
     .WriteBursts(WriteBursts),
-    .QueueDepth(QueueDepth),
-    .HoldEntries(HoldEntries)
+    .QueueDepth(QueueDepth)
   ) u_read (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -184,6 +185,9 @@ module mpim_host_port
     .check_writes_o(read_check_writes),
     .wait_dst_i(racc_wait_dst),
     .wait_write_i(racc_wait_write),
+    .held_burst_o(read_held_burst),
+    .held_page_i(read_held_page),
+    .held_first_i(read_held_first),
     .ring_head_i(ring_head),
     .ring_room_i(ring_room),
     .reserve_o(ring_reserve),
@@ -354,6 +358,9 @@ module mpim_host_port
     .read_check_writes_i(read_check_writes),
     .read_wait_dst_o(racc_wait_dst),
     .read_wait_write_o(racc_wait_write),
+    .read_held_idx_i(read_held_burst),
+    .read_held_page_o(read_held_page),
+    .read_held_first_o(read_held_first),
     .write_check_page_i(write_check_page),
     .write_check_first_i(write_check_first),
     .write_check_last_i(write_check_last),

@@ -8,7 +8,6 @@ module mpim_host_read
   parameter int unsigned ReadBursts = 32,
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4,
   localparam int unsigned PortW = $clog2(NumPorts),
   localparam int unsigned GranW = $clog2(ReturnGranules),
   localparam int unsigned ReadIdxW = $clog2(ReadBursts),
@@ -51,6 +50,11 @@ module mpim_host_read
   input  logic [  QueueDepth-1:0] wait_dst_i,
   input  logic [ WriteBursts-1:0] wait_write_i,
 
+  // range of the held read that returns to issue
+  output logic [    ReadIdxW-1:0] held_burst_o,
+  input  page_t                   held_page_i,
+  input  logic [             3:0] held_first_i,
+
   // return space, taken per piece at the ring head, and the issue order within an id
   input  logic [     GranW-1:0] ring_head_i,
   input  logic [           3:0] ring_room_i,
@@ -73,7 +77,6 @@ module mpim_host_read
   output logic held_o
 );
 
-  localparam int unsigned HoldIdxW = $clog2(HoldEntries);
   localparam int unsigned ReadMaskW = QueueDepth + WriteBursts;
 
   typedef logic [GranW-1:0] gran_t;
@@ -149,23 +152,28 @@ module mpim_host_read
   logic [2:0] rhaz_beats_d;
   logic rhaz_reserve;
 
-  // read hold table
-  logic [HoldEntries-1:0] hold_valid_q;
-  logic [HoldEntries-1:0] hold_ready_q;
-  beat_addr_t [HoldEntries-1:0] hold_addr_q;
-  beats_t [HoldEntries-1:0] hold_left_q;
-  read_idx_t [HoldEntries-1:0] hold_burst_q;
-  read_idx_t [HoldEntries-1:0] hold_burst_d;
-  logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_q;
-  logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q;
-  logic [HoldEntries-1:0][QueueDepth-1:0] hold_wait_dst_d;
-  logic [HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_d;
-  logic hold_free_any;
-  logic [HoldIdxW-1:0] hold_free_idx;
-  logic hold_ready_any;
-  logic [HoldIdxW-1:0] hold_park_idx;
+  // held reads, one entry per read burst, and the read that returns to issue next
+  logic [ReadBursts-1:0] hold_valid_q;
+  logic [ReadBursts-1:0] hold_valid_d;
+  logic [ReadBursts-1:0] hold_ready_q;
+  logic [ReadBursts-1:0][1:0] hold_beat_q;
+  beats_t [ReadBursts-1:0] hold_left_q;
+  logic [ReadBursts-1:0][QueueDepth-1:0] hold_wait_dst_q;
+  logic [ReadBursts-1:0][WriteBursts-1:0] hold_wait_write_q;
+  logic [ReadBursts-1:0][QueueDepth-1:0] hold_wait_dst_d;
+  logic [ReadBursts-1:0][WriteBursts-1:0] hold_wait_write_d;
+  /* verilator lint_off UNUSED */
+  // the arbiter index is used, its one-hot grant is not
+  logic [ReadBursts-1:0] hold_grant;
+  /* verilator lint_on UNUSED */
+  read_idx_t hold_pick_idx;
+  logic hold_pick_any;
+  logic hold_pick;
   logic hold_release;
-  logic [HoldIdxW-1:0] hold_release_idx;
+  logic next_valid_q;
+  read_idx_t next_burst_q;
+  logic [1:0] next_beat_q;
+  beats_t next_left_q;
 
   assign ar_legal = burst_legal(
       host_ar_i.addr[11:0], host_ar_i.len, host_ar_i.size, host_ar_i.burst
@@ -255,17 +263,15 @@ module mpim_host_read
   assign racc_pop = racc_pop_pass || (racc_valid && !racc.pass);
   assign racc_issue_ok = issue_ready_i[racc.burst];
 
-  // read issue, a blocked read moves to the hold table, or takes the place of a
-  // held read that leaves in the same cycle
+  // read issue, a blocked read moves to the hold entry of its burst
   assign rhaz_beats = piece_beats(rhaz_addr_q[1:0], rhaz_left_q);
   assign rhaz_port = rhaz_addr_q[2+:PortW];
   assign rhaz_fire = rhaz_valid_q && !rhaz_blocked_q && rhaz_reserved_q &&
       vp_host_ar_ready_i[rhaz_port];
   assign rhaz_done = rhaz_fire && (rhaz_left_q == BeatsW'(rhaz_beats));
-  assign rhaz_to_hold = rhaz_valid_q && rhaz_blocked_q && (hold_free_any || hold_ready_any);
+  assign rhaz_to_hold = rhaz_valid_q && rhaz_blocked_q;
   assign rhaz_free = !rhaz_valid_q || rhaz_done || rhaz_to_hold;
-  assign hold_release = rhaz_free && hold_ready_any;
-  assign hold_park_idx = hold_free_any ? hold_free_idx : hold_release_idx;
+  assign hold_release = rhaz_free && next_valid_q;
   assign rhaz_stay = rhaz_valid_q && !rhaz_fire && !rhaz_to_hold;
 
   always_comb begin
@@ -290,12 +296,11 @@ module mpim_host_read
       rhaz_beats_d = piece_beats(racc.ax.addr[7:6], BeatsW'(racc.ax.len[5:0]) + 1'b1);
       rhaz_blocked_d = rhaz_blocked_d || !racc_issue_ok;
     end else if (hold_release) begin
-      rhaz_beats_d = piece_beats(hold_addr_q[hold_release_idx][1:0], hold_left_q[hold_release_idx]);
+      rhaz_beats_d = piece_beats(next_beat_q, next_left_q);
     end else if (rhaz_fire) begin
       rhaz_beats_d = piece_beats(2'd0, rhaz_left_q - BeatsW'(rhaz_beats));
     end else begin
       rhaz_beats_d = rhaz_beats;
-      rhaz_blocked_d = rhaz_blocked_d || !issue_ready_i[rhaz_burst_q];
     end
     rhaz_reserve = rhaz_valid_d && !rhaz_blocked_d && !(rhaz_stay && rhaz_reserved_q) &&
         ring_fits(ring_room_i, rhaz_beats_d);
@@ -329,9 +334,9 @@ module mpim_host_read
       rhaz_burst_q <= racc.burst;
       rhaz_first_q <= 1'b1;
     end else if (hold_release) begin
-      rhaz_addr_q  <= hold_addr_q[hold_release_idx];
-      rhaz_left_q  <= hold_left_q[hold_release_idx];
-      rhaz_burst_q <= hold_burst_q[hold_release_idx];
+      rhaz_addr_q  <= {held_page_i, held_first_i, next_beat_q};
+      rhaz_left_q  <= next_left_q;
+      rhaz_burst_q <= next_burst_q;
       rhaz_first_q <= 1'b1;
     end else if (rhaz_fire) begin
       rhaz_addr_q  <= next_sector(rhaz_addr_q[BeatAddrW-1:2]);
@@ -355,29 +360,20 @@ module mpim_host_read
     end
   end
 
-  // hold table of reads
+  // Held reads. A read waits here for its hazards and for every older read of its id to
+  // issue, and there is an entry for every read the port can accept, so a waiting read
+  // never keeps later reads out of the issue stage.
   always_comb begin
-    hold_free_any = 1'b0;
-    hold_free_idx = '0;
-    hold_ready_any = 1'b0;
-    hold_release_idx = '0;
-    for (int entry = HoldEntries - 1; entry >= 0; entry--) begin
-      if (!hold_valid_q[entry]) begin
-        hold_free_any = 1'b1;
-        hold_free_idx = HoldIdxW'(entry);
-      end
-      if (hold_valid_q[entry] && hold_ready_q[entry]) begin
-        hold_ready_any = 1'b1;
-        hold_release_idx = HoldIdxW'(entry);
-      end
-    end
-    for (int entry = 0; entry < HoldEntries; entry++) begin
-      if (rhaz_to_hold && (hold_park_idx == HoldIdxW'(entry))) begin
-        hold_wait_dst_d[entry]   = rhaz_wait_dst_q & cmd_dst_live_i;
-        hold_wait_write_d[entry] = rhaz_wait_write_q & write_active_i;
+    for (int burst = 0; burst < ReadBursts; burst++) begin
+      if (rhaz_to_hold && (rhaz_burst_q == ReadIdxW'(burst))) begin
+        hold_valid_d[burst]      = 1'b1;
+        hold_wait_dst_d[burst]   = rhaz_wait_dst_q & cmd_dst_live_i;
+        hold_wait_write_d[burst] = rhaz_wait_write_q & write_active_i;
       end else begin
-        hold_wait_dst_d[entry]   = hold_wait_dst_q[entry] & cmd_dst_live_i;
-        hold_wait_write_d[entry] = hold_wait_write_q[entry] & write_active_i;
+        hold_valid_d[burst] = hold_valid_q[burst] &&
+            !(hold_pick && (hold_pick_idx == ReadIdxW'(burst)));
+        hold_wait_dst_d[burst] = hold_wait_dst_q[burst] & cmd_dst_live_i;
+        hold_wait_write_d[burst] = hold_wait_write_q[burst] & write_active_i;
       end
     end
   end
@@ -389,42 +385,61 @@ module mpim_host_read
       hold_wait_dst_q <= '0;
       hold_wait_write_q <= '0;
     end else begin
-      hold_wait_dst_q   <= hold_wait_dst_d;
+      hold_valid_q <= hold_valid_d;
+      hold_wait_dst_q <= hold_wait_dst_d;
       hold_wait_write_q <= hold_wait_write_d;
-      for (int entry = 0; entry < HoldEntries; entry++) begin
-        hold_ready_q[entry] <= (hold_wait_dst_d[entry] == '0) && (hold_wait_write_d[entry] == '0) &&
-            issue_ready_i[hold_burst_d[entry]];
-        if (rhaz_to_hold && (hold_park_idx == HoldIdxW'(entry))) begin
-          hold_valid_q[entry] <= 1'b1;
-        end else if (hold_release && (hold_release_idx == HoldIdxW'(entry))) begin
-          hold_valid_q[entry] <= 1'b0;
-        end
+      for (int burst = 0; burst < ReadBursts; burst++) begin
+        hold_ready_q[burst] <= hold_valid_d[burst] && (hold_wait_dst_d[burst] == '0) &&
+            (hold_wait_write_d[burst] == '0) && issue_ready_i[burst];
+      end
+    end
+  end
+
+  // a held read has issued nothing, so its start and length are those it was accepted with
+  always_ff @(posedge clk_i) begin
+    if (rhaz_to_hold) begin
+      hold_beat_q[rhaz_burst_q] <= rhaz_addr_q[1:0];
+      hold_left_q[rhaz_burst_q] <= rhaz_left_q;
+    end
+  end
+
+  // one ready held read at a time moves to a register in front of the issue stage
+  mpim_rr_arb #(
+    .NumReq(ReadBursts)
+  ) u_hold_arb (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .req_i(hold_ready_q),
+    .advance_i(hold_pick),
+    .grant_o(hold_grant),
+    .grant_idx_o(hold_pick_idx),
+    .grant_valid_o(hold_pick_any)
+  );
+
+  assign hold_pick = hold_pick_any && (!next_valid_q || hold_release);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_burst_q <= '0;
+    end else begin
+      if (hold_pick || hold_release) begin
+        next_valid_q <= hold_pick;
+      end
+      if (hold_pick) begin
+        next_burst_q <= hold_pick_idx;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rhaz_to_hold) begin
-      hold_addr_q[hold_park_idx] <= rhaz_addr_q;
-      hold_left_q[hold_park_idx] <= rhaz_left_q;
+    if (hold_pick) begin
+      next_beat_q <= hold_beat_q[hold_pick_idx];
+      next_left_q <= hold_left_q[hold_pick_idx];
     end
   end
 
-  // burst of each entry, kept with the reset so that the ready above never reads an unknown index
-  always_comb begin
-    hold_burst_d = hold_burst_q;
-    if (rhaz_to_hold) begin
-      hold_burst_d[hold_park_idx] = rhaz_burst_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_burst_q <= '0;
-    end else begin
-      hold_burst_q <= hold_burst_d;
-    end
-  end
+  assign held_burst_o = next_burst_q;
 
   // granules of each piece
   assign issue_o = rhaz_fire;

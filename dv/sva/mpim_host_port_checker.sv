@@ -6,9 +6,9 @@ module mpim_host_port_checker
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned ReadBursts = 128,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4,
   parameter int unsigned HoldPieces = 4,
-  localparam int unsigned WriteIdxW = $clog2(WriteBursts)
+  localparam int unsigned WriteIdxW = $clog2(WriteBursts),
+  localparam int unsigned ReadIdxW = $clog2(ReadBursts)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -64,12 +64,21 @@ module mpim_host_port_checker
   input logic [           WriteBursts-1:0]                  rhaz_wait_write_q,
   input logic                                               rhaz_fire,
   input logic                                               rhaz_to_hold,
+  input logic [              ReadIdxW-1:0]                  rhaz_burst_q,
+  input logic                                               hold_pick,
+  input logic [              ReadIdxW-1:0]                  hold_pick_idx,
   input logic                                               hold_release,
-  input logic [   $clog2(HoldEntries)-1:0]                  hold_release_idx,
-  input logic [           HoldEntries-1:0]                  hold_valid_q,
-  input logic [           HoldEntries-1:0]                  hold_ready_q,
-  input logic [           HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
-  input logic [           HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic                                               next_valid_q,
+  input logic [              ReadIdxW-1:0]                  next_burst_q,
+  input logic [            ReadBursts-1:0]                  hold_valid_q,
+  input logic [            ReadBursts-1:0]                  hold_ready_q,
+  input logic [            ReadBursts-1:0][ QueueDepth-1:0] hold_wait_dst_q,
+  input logic [            ReadBursts-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic [            ReadBursts-1:0]                  read_issue_ready,
+  input logic                                               read_accept,
+  input logic                                               read_accept_pass,
+  input logic [              ReadIdxW-1:0]                  read_accept_burst,
+  input logic                                               read_issue_last,
   input logic                                               whaz_valid_q,
   input logic                                               whaz_blocked_q,
   input logic                                               whaz_fire,
@@ -147,9 +156,10 @@ module mpim_host_port_checker
       ((rhaz_wait_write_q & write_active) == '0));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_release |-> hold_valid_q[hold_release_idx] &&
-      ((hold_wait_dst_q[hold_release_idx] & cmd_dst_live) == '0) &&
-      ((hold_wait_write_q[hold_release_idx] & write_active) == '0));
+      hold_pick |-> hold_valid_q[hold_pick_idx] &&
+      ((hold_wait_dst_q[hold_pick_idx] & cmd_dst_live) == '0) &&
+      ((hold_wait_write_q[hold_pick_idx] & write_active) == '0) &&
+      read_issue_ready[hold_pick_idx]);
 
   // a piece of a waiting write issues only on a clear compare of its own sector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,9 +197,20 @@ module mpim_host_port_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rhaz_to_hold |-> rhaz_blocked_q);
 
-  // a ready held read is released as soon as the issue stage is free
+  // a waiting read leaves the issue stage in the next cycle, into a hold entry of its own
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((hold_valid_q & hold_ready_q) != '0) && !rhaz_valid_q |-> hold_release);
+      rhaz_valid_q && rhaz_blocked_q |=> !rhaz_valid_q || (rhaz_burst_q != $past(rhaz_burst_q)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_to_hold |-> !hold_valid_q[rhaz_burst_q] &&
+      !(next_valid_q && (next_burst_q == rhaz_burst_q)));
+
+  // a ready held read moves up at once, and returns to issue as soon as the issue stage is free
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((hold_valid_q & hold_ready_q) != '0) && !next_valid_q |-> hold_pick);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid_q && !rhaz_valid_q |-> hold_release);
 
   // held status follows the hold state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -199,7 +220,9 @@ module mpim_host_port_checker
       (hold_valid_q == '0) && !(rhaz_valid_q && rhaz_blocked_q) &&
       !(whaz_valid_q && whaz_blocked_q) && !park_waiting |=> !host_regs_held_o);
 
-  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q == '1);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(hold_valid_q) > 4);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_to_hold && (rhaz_wait_dst_q == '0) && (rhaz_wait_write_q == '0));
   cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_valid_q && whaz_blocked_q);
   cover property (@(posedge clk_i) disable iff (!rst_ni) host_regs_hold_event_o);
 
@@ -441,6 +464,37 @@ module mpim_host_port_checker
     end
   end
 
+  // Reads of one id issue their pieces in acceptance order. A read answered with an error
+  // has no pieces and is left out.
+  logic [HostIdW-1:0] read_id_of[ReadBursts];
+  int unsigned read_unissued_id[NumIds][$];
+
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < NumIds; id++) begin
+        read_unissued_id[id].delete();
+      end
+    end else begin
+      if (read_issue) begin
+        automatic logic [HostIdW-1:0] id = read_id_of[read_issue_burst];
+        assert ((read_unissued_id[id].size() != 0) &&
+                (read_unissued_id[id][0] == int'(read_issue_burst)))
+        else
+          $error("read burst %0d of id %0d issues before an older read of its id", read_issue_burst,
+                 id);
+        if (read_issue_last && (read_unissued_id[id].size() != 0)) begin
+          void'(read_unissued_id[id].pop_front());
+        end
+      end
+      if (read_accept && read_accept_pass) begin
+        read_id_of[read_accept_burst] = host_ar_i.id;
+        read_unissued_id[host_ar_i.id].push_back(int'(read_accept_burst));
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
@@ -505,8 +559,7 @@ bind mpim_host_port mpim_host_port_checker #(
   .ReturnGranules(ReturnGranules),
   .WriteBursts(WriteBursts),
   .ReadBursts(ReadBursts),
-  .QueueDepth(QueueDepth),
-  .HoldEntries(HoldEntries)
+  .QueueDepth(QueueDepth)
 ) u_checker (
   .*,
   .racc_pop_pass(u_read.racc_pop_pass),
@@ -517,12 +570,21 @@ bind mpim_host_port mpim_host_port_checker #(
   .rhaz_wait_write_q(u_read.rhaz_wait_write_q),
   .rhaz_fire(u_read.rhaz_fire),
   .rhaz_to_hold(u_read.rhaz_to_hold),
+  .rhaz_burst_q(u_read.rhaz_burst_q),
+  .hold_pick(u_read.hold_pick),
+  .hold_pick_idx(u_read.hold_pick_idx),
   .hold_release(u_read.hold_release),
-  .hold_release_idx(u_read.hold_release_idx),
+  .next_valid_q(u_read.next_valid_q),
+  .next_burst_q(u_read.next_burst_q),
   .hold_valid_q(u_read.hold_valid_q),
   .hold_ready_q(u_read.hold_ready_q),
   .hold_wait_dst_q(u_read.hold_wait_dst_q),
   .hold_wait_write_q(u_read.hold_wait_write_q),
+  .read_issue_ready(u_read.issue_ready_i),
+  .read_accept(u_read.accept_o),
+  .read_accept_pass(u_read.accept_pass_o),
+  .read_accept_burst(u_read.burst_idx_i),
+  .read_issue_last(u_read.issue_last_o),
   .whaz_valid_q(u_write.whaz_valid_q),
   .whaz_blocked_q(u_write.whaz_blocked_q),
   .whaz_fire(u_write.whaz_fire),
