@@ -507,3 +507,30 @@ review of its own.
      - high
      - A B read of a slot without the B mapping is crossed (RAM access in sub-bank k mod 4, output register of (k + 2) mod 4), and the issue check keeps both free. A crossed B in the bank of A is issued as a split sector, its B reads one cycle before its A reads, and the slices hold B for that cycle. The sector costs one issue cycle.
      - ``lane_link`` (G × C and FMA on two linked producers, operands congruent at four ports), ``random_chain``, lanes checker (no two lane requests of a cycle on one sub-bank or output register), bank checker, ``make test-opbuf`` (a crossed B read and its keyed release).
+
+Host read hold and issue order
+------------------------------
+
+Host traffic with more waiting reads than the hold table had entries, and
+an error read between two reads of one ID, gave the cases below. The fixes
+have not been through a review of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR1
+     - A COPY whose source reads are held at the vault, eight 1-beat host reads of its destination, then a read of another ID that meets nothing. The fifth waiting read found the four-entry hold table full and stayed in the read issue stage, and the free read returned only after the COPY completed (DR9 at five waiting reads).
+     - medium
+     - Every read burst has its own hold entry with the read's wait masks, start beat and length. A waiting read leaves the issue stage in the next cycle, and held reads whose waits have cleared are picked round-robin into a register in front of the issue stage.
+     - ``host_waiting_reads``, and the host port checker (a waiting read is out of the issue stage one cycle later and never lands on an occupied entry).
+   * - HR2
+     - A held 64-beat read, a 1-beat read answered with SLVERR and a 2-beat read, all of one ID. The error read was marked issued when it was accepted, so the 2-beat read issued at once and held a granule that the long read needed later. The long read stopped after 60 beats and the host port never answered again.
+     - high (hang)
+     - A read is linked for issue order to the youngest older read of its ID that has pieces, so a read without pieces never stands in for the reads ahead of it. Response order keeps its link over every read.
+     - ``host_error_read_order``, ``host_return_laps``, and the host port checker (pieces of one ID issue in acceptance order).
