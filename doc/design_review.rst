@@ -533,4 +533,4 @@ have not been through a review of their own.
      - A held 64-beat read, a 1-beat read answered with SLVERR and a 2-beat read, all of one ID. The error read was marked issued when it was accepted, so the 2-beat read issued at once and held a granule that the long read needed later. The long read stopped after 60 beats and the host port never answered again.
      - high (hang)
      - A read is linked for issue order to the youngest older read of its ID that has pieces, so a read without pieces never stands in for the reads ahead of it. Response order keeps its link over every read.
-     - ``host_error_read_order``, ``host_return_laps``, and the host port checker (pieces of one ID issue in acceptance order).
+     - ``host_error_read_order``, and the host port checker (pieces of one ID issue in acceptance order).
