@@ -35,6 +35,8 @@ module mpim_host_port
   output logic        host_seq_desc_valid_o,
   output descriptor_t host_seq_desc_o,
   input  logic        seq_host_desc_ready_i,
+  output logic        host_seq_desc_open_o,
+  input  logic        regs_host_desc_hold_i,
 
   // sector pieces to the vault ports
   output logic         [NumPorts-1:0] host_vp_ar_valid_o,
@@ -259,6 +261,8 @@ module mpim_host_port
     .host_seq_desc_o(host_seq_desc_o),
     .seq_host_desc_ready_i(seq_host_desc_ready_i),
     .desc_accept_o(desc_accept),
+    .desc_hold_i(regs_host_desc_hold_i),
+    .desc_open_o(host_seq_desc_open_o),
     .desc_resolve_o(desc_resolve),
     .desc_pending_valid_o(desc_pending_valid),
     .desc_pending_first_o(desc_pending_first),

@@ -38,6 +38,10 @@ module mpim_host_write_accept
   input logic [ ReadBursts-1:0] read_active_i,
   input logic [WriteBursts-1:0] write_active_i,
 
+  // descriptor acceptance held for an apb write, and descriptors not yet handed over
+  input  logic desc_hold_i,
+  output logic desc_open_o,
+
   // destinations of the descriptors not yet handed to the sequencer, oldest first
   input  logic                                desc_resolve_i,
   output logic         [PendingDescs-1:0]     pending_valid_o,
@@ -122,7 +126,8 @@ module mpim_host_write_accept
   end
 
   assign aw_take = aw_open_q && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
-      wacc_push_ready && write_free_i && ((aw_kind != WriteKindPass) || wbuf_ready);
+      wacc_push_ready && write_free_i && ((aw_kind != WriteKindPass) || wbuf_ready) &&
+      ((aw_kind != WriteKindDesc) || !desc_hold_i);
   assign host_aw_ready_o = aw_take;
   assign host_w_ready_o = wroute_active_q ? (wroute_discard_q || wbuf_ready) : aw_take;
   assign w_take = host_w_valid_i && host_w_ready_o;
@@ -215,6 +220,9 @@ module mpim_host_write_accept
       end
     end
   end
+
+  assign desc_open_o = (pending_head_q != pending_tail_q) ||
+      (aw_take && (aw_kind == WriteKindDesc));
 
   always_ff @(posedge clk_i) begin
     if (aw_take && (aw_kind == WriteKindDesc)) begin

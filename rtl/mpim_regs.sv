@@ -27,9 +27,11 @@ module mpim_regs
     output logic         [           4:0] regs_seq_ring_size_log2_o,
     output logic         [          31:0] regs_seq_ring_consumer_o,
     output logic                          regs_seq_halt_clear_o,
+    output logic                          regs_host_desc_hold_o,
     input  logic         [          31:0] seq_regs_ring_producer_i,
     input  logic                          seq_regs_halted_i,
     input  logic                          seq_regs_busy_i,
+    input  logic                          seq_regs_unchecked_i,
     input  logic         [   CmdPtrW-1:0] seq_regs_free_entries_i,
     input  logic                          seq_regs_ring_wait_i,
     input  logic                          seq_regs_record_posted_i,
@@ -108,9 +110,12 @@ module mpim_regs
 
   // apb phases
   logic ready_q;
+  logic ready;
   logic setup;
   logic access;
   logic write_access;
+  logic ordered_write;
+  logic ordered_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,7 +126,7 @@ module mpim_regs
   end
 
   assign setup  = apb_psel_i && !apb_penable_i;
-  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign access = apb_psel_i && apb_penable_i && ready;
 
   // address decode
   logic aligned;
@@ -160,6 +165,23 @@ module mpim_regs
                  && ((apb_paddr_i != AddrRingSize) || ring_size_ok)
                  && ((apb_paddr_i != AddrEngineReadTags) || read_tags_ok);
   assign write_access = access && apb_pwrite_i && write_ok;
+
+  // A write that changes what the accept checks read waits until every descriptor accepted up
+  // to its setup phase is checked, and the host port takes no descriptor while it waits.
+  assign ordered_write = apb_pwrite_i && write_ok && (hit_region || (apb_paddr_i == AddrCtxEnable)
+                      || ((apb_paddr_i == AddrControl) && apb_pwdata_i[0]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_q <= 1'b0;
+    end else if (setup) begin
+      ordered_q <= ordered_write;
+    end else if (access) begin
+      ordered_q <= 1'b0;
+    end
+  end
+
+  assign ready = ready_q && !(ordered_q && seq_regs_unchecked_i);
 
   // control registers
   region_t [NumRegions-1:0] regions_q;
@@ -372,7 +394,7 @@ module mpim_regs
   end
 
   // outputs
-  assign apb_pready_o = ready_q;
+  assign apb_pready_o = ready;
   assign apb_prdata_o = read_data_q;
   assign apb_pslverr_o = access && slave_error_q;
 
@@ -382,6 +404,7 @@ module mpim_regs
   assign regs_seq_ring_size_log2_o = ring_size_log2_q;
   assign regs_seq_ring_consumer_o = ring_consumer_q;
   assign regs_seq_halt_clear_o = halt_clear_q;
+  assign regs_host_desc_hold_o = ordered_q;
   assign irq_o = irq_q;
 
   assign regs_fetch_tag_limit_o = read_tags_q;

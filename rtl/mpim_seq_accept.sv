@@ -13,8 +13,8 @@ module mpim_seq_accept
     input region_t [NumRegions-1:0] regions_i,
     input logic    [    NumCtx-1:0] ctx_enable_i,
     input logic                     cancel_mode_i,
-    input logic                     halt_clear_i,
 
+    output logic                     checking_o,
     output logic                     accept_valid_o,
     output cmd_info_t                accept_info_o,
     output logic        [SwTagW-1:0] accept_sw_tag_o,
@@ -339,26 +339,11 @@ module mpim_seq_accept
     end
   end
 
-  // a halt clear while a descriptor is in these stages comes after it in arrival order, and
-  // cancel mode was set when the clear took effect, so that descriptor is cancelled
-  logic [3:0] cleared_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cleared_q <= '0;
-    end else begin
-      cleared_q[0] <= push_valid_i && halt_clear_i;
-      cleared_q[1] <= s0_valid_q && (cleared_q[0] || halt_clear_i);
-      cleared_q[2] <= s1_valid_q && (cleared_q[1] || halt_clear_i);
-      cleared_q[3] <= s2_valid_q && (cleared_q[2] || halt_clear_i);
-    end
-  end
-
   always_comb begin
     accept_status_o = StatusOk;
     accept_fault_operand_o = OperandNone;
     accept_fault_sector_o = '0;
-    if (cancel_mode_i || cleared_q[3]) begin
+    if (cancel_mode_i) begin
       accept_status_o = StatusCancelled;
     end else if (!ctx_enable_i[s3_stage_q.info.ctx]) begin
       accept_status_o = StatusContextDisabled;
@@ -378,7 +363,8 @@ module mpim_seq_accept
     accept_info_o.run = (accept_status_o == StatusOk);
   end
 
-  assign accept_valid_o  = s3_valid_q;
+  assign checking_o = s0_valid_q || s1_valid_q || s2_valid_q;
+  assign accept_valid_o = s3_valid_q;
   assign accept_sw_tag_o = s3_stage_q.sw_tag;
   assign accept_end_o    = s3_stage_q.ends;
   assign accept_check_o  = s3_stage_q.check;

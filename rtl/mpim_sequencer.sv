@@ -12,6 +12,7 @@ module mpim_sequencer
     input  logic        host_seq_desc_valid_i,
     input  descriptor_t host_seq_desc_i,
     output logic        seq_host_desc_ready_o,
+    input  logic        host_seq_desc_open_i,
 
     // registers
     input  region_t      [NumRegions-1:0] regs_seq_regions_i,
@@ -23,6 +24,7 @@ module mpim_sequencer
     output logic         [          31:0] seq_regs_ring_producer_o,
     output logic                          seq_regs_halted_o,
     output logic                          seq_regs_busy_o,
+    output logic                          seq_regs_unchecked_o,
     output logic         [   CmdPtrW-1:0] seq_regs_free_entries_o,
     output logic                          seq_regs_ring_wait_o,
     output logic                          seq_regs_record_posted_o,
@@ -116,6 +118,7 @@ module mpim_sequencer
   // accept pipeline
   logic cancel_mode_q;
   logic halt_clear;
+  logic accept_checking;
   logic accept_valid;
   cmd_info_t accept_info;
   logic [SwTagW-1:0] accept_sw_tag;
@@ -138,7 +141,7 @@ module mpim_sequencer
       .regions_i(regs_seq_regions_i),
       .ctx_enable_i(regs_seq_ctx_enable_i),
       .cancel_mode_i(cancel_mode_q),
-      .halt_clear_i(halt_clear),
+      .checking_o(accept_checking),
       .accept_valid_o(accept_valid),
       .accept_info_o(accept_info),
       .accept_sw_tag_o(accept_sw_tag),
@@ -148,6 +151,18 @@ module mpim_sequencer
       .accept_end_o(accept_end),
       .accept_check_o(accept_check)
   );
+
+  // descriptors not yet through the accept-time checks. The flag is registered, so it falls
+  // one cycle after the last of them has left the last accept stage.
+  logic unchecked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unchecked_q <= 1'b0;
+    end else begin
+      unchecked_q <= host_seq_desc_open_i || accept_checking;
+    end
+  end
 
   // enter stage, one cycle for the overlap compares
   logic enter_valid_q;
@@ -554,7 +569,8 @@ module mpim_sequencer
   assign seq_data_complete_o = complete_q;
   assign seq_regs_ring_producer_o = producer;
   assign seq_regs_halted_o = halted_q;
-  assign seq_regs_busy_o = (used_q != '0);
+  assign seq_regs_busy_o = (used_q != '0) || host_seq_desc_open_i;
+  assign seq_regs_unchecked_o = unchecked_q;
   assign seq_regs_free_entries_o = CmdPtrW'(CountW'(QueueDepth) - used_q);
   assign seq_regs_ring_wait_o = ring_wait;
   assign seq_regs_record_posted_o = record_posted;

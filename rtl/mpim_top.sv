@@ -122,6 +122,8 @@ module mpim_top
   logic host_seq_desc_valid;
   descriptor_t host_seq_desc;
   logic seq_host_desc_ready;
+  logic host_seq_desc_open;
+  logic regs_host_desc_hold;
 
   // host port to vault ports
   logic [NumPorts-1:0] host_vp_ar_valid;
@@ -149,6 +151,7 @@ module mpim_top
   logic [31:0] seq_regs_ring_producer;
   logic seq_regs_halted;
   logic seq_regs_busy;
+  logic seq_regs_unchecked;
   logic [CmdPtrW-1:0] seq_regs_free_entries;
   logic seq_regs_ring_wait;
   logic seq_regs_record_posted;
@@ -276,6 +279,8 @@ module mpim_top
     .host_seq_desc_valid_o(host_seq_desc_valid),
     .host_seq_desc_o(host_seq_desc),
     .seq_host_desc_ready_i(seq_host_desc_ready),
+    .host_seq_desc_open_o(host_seq_desc_open),
+    .regs_host_desc_hold_i(regs_host_desc_hold),
     .host_vp_ar_valid_o(host_vp_ar_valid),
     .host_vp_ar_o(host_vp_ar),
     .vp_host_ar_ready_i(vp_host_ar_ready),
@@ -311,6 +316,7 @@ module mpim_top
     .host_seq_desc_valid_i(host_seq_desc_valid),
     .host_seq_desc_i(host_seq_desc),
     .seq_host_desc_ready_o(seq_host_desc_ready),
+    .host_seq_desc_open_i(host_seq_desc_open),
     .regs_seq_regions_i(regs_seq_regions),
     .regs_seq_ctx_enable_i(regs_seq_ctx_enable),
     .regs_seq_ring_base_i(regs_seq_ring_base),
@@ -320,6 +326,7 @@ module mpim_top
     .seq_regs_ring_producer_o(seq_regs_ring_producer),
     .seq_regs_halted_o(seq_regs_halted),
     .seq_regs_busy_o(seq_regs_busy),
+    .seq_regs_unchecked_o(seq_regs_unchecked),
     .seq_regs_free_entries_o(seq_regs_free_entries),
     .seq_regs_ring_wait_o(seq_regs_ring_wait),
     .seq_regs_record_posted_o(seq_regs_record_posted),
@@ -609,9 +616,11 @@ module mpim_top
     .regs_seq_ring_size_log2_o(regs_seq_ring_size_log2),
     .regs_seq_ring_consumer_o(regs_seq_ring_consumer),
     .regs_seq_halt_clear_o(regs_seq_halt_clear),
+    .regs_host_desc_hold_o(regs_host_desc_hold),
     .seq_regs_ring_producer_i(seq_regs_ring_producer),
     .seq_regs_halted_i(seq_regs_halted),
     .seq_regs_busy_i(seq_regs_busy),
+    .seq_regs_unchecked_i(seq_regs_unchecked),
     .seq_regs_free_entries_i(seq_regs_free_entries),
     .seq_regs_ring_wait_i(seq_regs_ring_wait),
     .seq_regs_record_posted_i(seq_regs_record_posted),

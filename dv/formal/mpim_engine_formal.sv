@@ -167,6 +167,7 @@ module mpim_engine_formal
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_regs_halted;
   logic seq_regs_busy;
+  logic seq_regs_unchecked;
   logic [CmdPtrW-1:0] seq_regs_free_entries;
   logic seq_regs_ring_wait;
   logic seq_regs_record_posted;
@@ -190,6 +191,7 @@ module mpim_engine_formal
       .host_seq_desc_valid_i(desc_valid_i),
       .host_seq_desc_i(desc),
       .seq_host_desc_ready_o(seq_host_desc_ready),
+      .host_seq_desc_open_i(desc_valid_i),
       .regs_seq_regions_i(regions),
       .regs_seq_ctx_enable_i('1),
       .regs_seq_ring_base_i(RingBase),
@@ -199,6 +201,7 @@ module mpim_engine_formal
       .seq_regs_ring_producer_o(seq_regs_ring_producer),
       .seq_regs_halted_o(seq_regs_halted),
       .seq_regs_busy_o(seq_regs_busy),
+      .seq_regs_unchecked_o(seq_regs_unchecked),
       .seq_regs_free_entries_o(seq_regs_free_entries),
       .seq_regs_ring_wait_o(seq_regs_ring_wait),
       .seq_regs_record_posted_o(seq_regs_record_posted),

@@ -75,6 +75,7 @@ module mpim_sequencer_formal
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_regs_busy;
+  logic seq_regs_unchecked;
   logic [CmdPtrW-1:0] seq_regs_free_entries;
   logic seq_regs_ring_wait;
   logic seq_regs_record_posted;
@@ -123,6 +124,7 @@ module mpim_sequencer_formal
       .host_seq_desc_valid_i(host_seq_desc_valid_i),
       .host_seq_desc_i(host_seq_desc_i),
       .seq_host_desc_ready_o(seq_host_desc_ready),
+      .host_seq_desc_open_i(host_seq_desc_valid_i),
       .regs_seq_regions_i(regions),
       .regs_seq_ctx_enable_i(regs_seq_ctx_enable_i),
       .regs_seq_ring_base_i(regs_seq_ring_base_i),
@@ -132,6 +134,7 @@ module mpim_sequencer_formal
       .seq_regs_ring_producer_o(seq_regs_ring_producer),
       .seq_regs_halted_o(seq_regs_halted),
       .seq_regs_busy_o(seq_regs_busy),
+      .seq_regs_unchecked_o(seq_regs_unchecked),
       .seq_regs_free_entries_o(seq_regs_free_entries),
       .seq_regs_ring_wait_o(seq_regs_ring_wait),
       .seq_regs_record_posted_o(seq_regs_record_posted),
@@ -388,6 +391,13 @@ module mpim_sequencer_formal
         assume (!wb_seq_write_done_i[entry] || released_seen_q[entry]);
         assume (!wb_seq_write_err_i[entry].err || released_seen_q[entry]);
       end
+    end
+  end
+
+  // the registers hold a halt clear until the accept pipeline is empty
+  always_comb begin
+    if (rst_ni) begin
+      assume (!regs_seq_halt_clear_i || (!seq_regs_unchecked && !host_seq_desc_valid_i));
     end
   end
 

@@ -34,6 +34,9 @@ module mpim_host_port_checker
 
   input logic host_seq_desc_valid_o,
   input logic seq_host_desc_ready_i,
+  input logic host_seq_desc_open_o,
+  input logic regs_host_desc_hold_i,
+  input logic desc_accept,
 
   input logic         [NumPorts-1:0] host_vp_ar_valid_o,
   input piece_req_t   [NumPorts-1:0] host_vp_ar_o,
@@ -126,6 +129,11 @@ module mpim_host_port_checker
       host_r_valid_o && !host_r_ready_i |=> host_r_valid_o && $stable(
       host_r_o
   ));
+
+  // descriptor acceptance and the apb write that holds it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accept |-> !regs_host_desc_hold_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_desc_valid_o |-> host_seq_desc_open_o);
 
   // nothing is offered or taken in reset, sampled mid-cycle
   assert property (@(negedge clk_i)

@@ -13,6 +13,9 @@ module mpim_sequencer_checker
 
     input logic                         push,
     input logic                         accept_valid,
+    input logic                         unchecked_q,
+    input logic                         accept_last_stage,
+    input logic                         regs_seq_halt_clear_i,
     input logic                         record_fire,
     input logic                         record_posted,
     input logic        [      PtrW-1:0] head_q,
@@ -104,6 +107,10 @@ module mpim_sequencer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       pushed_q
   ) - accepted_q - SeqW'(accept_valid) <= SeqW'(QueueDepth));
+
+  // a halt clear meets no descriptor in the accept pipeline, which holds no state for it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_seq_halt_clear_i |-> !push && !unchecked_q && !accept_last_stage);
 
   // source waits, recomputed from the command table
   typedef logic [SectorAddrW:0] sector_end_t;
@@ -246,6 +253,9 @@ bind mpim_sequencer mpim_sequencer_checker #(
     .rst_ni(rst_ni),
     .push(push),
     .accept_valid(enter_valid_q),
+    .unchecked_q(unchecked_q),
+    .accept_last_stage(accept_valid),
+    .regs_seq_halt_clear_i(regs_seq_halt_clear_i),
     .record_fire(record_fire),
     .record_posted(record_posted),
     .head_q(head_q),

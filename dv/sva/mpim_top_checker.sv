@@ -49,7 +49,17 @@ module mpim_top_checker
   input logic [NumPorts-1:0]                 m_axi_rvalid,
   input logic [NumPorts-1:0]                 m_axi_rready,
 
-  input logic pready
+  input logic [ApbAddrW-1:0] paddr,
+  input logic                psel,
+  input logic                penable,
+  input logic                pwrite,
+  input logic [ApbDataW-1:0] pwdata,
+  input logic                pready,
+  input logic                pslverr,
+
+  input logic desc_accept,
+  input logic desc_refused,
+  input logic desc_checked
 );
 
   localparam int unsigned NumIds = 2 ** VaultIdW;
@@ -80,6 +90,34 @@ module mpim_top_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s_axi_awvalid && s_axi_awready |-> s_axi_wvalid && s_axi_wready)
   else $error("host aw accepted without a w beat");
+
+  // a write that the accept checks read completes only once every descriptor accepted before
+  // it has been checked or refused
+  logic [7:0] desc_accepted_q;
+  logic [7:0] desc_resolved_q;
+  logic [7:0] desc_resolved;
+  logic ordered_write_done;
+
+  assign desc_resolved = desc_resolved_q + 8'(desc_refused) + 8'(desc_checked);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_accepted_q <= '0;
+      desc_resolved_q <= '0;
+    end else begin
+      desc_accepted_q <= desc_accepted_q + 8'(desc_accept);
+      desc_resolved_q <= desc_resolved;
+    end
+  end
+
+  assign ordered_write_done = psel && penable && pready && pwrite && !pslverr &&
+      ((paddr == 12'h010) || ((paddr == 12'h00C) && pwdata[0]) ||
+       ((paddr >= 12'h400) && (paddr <= 12'h7FC)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ordered_write_done |-> desc_accepted_q == desc_resolved)
+  else $error("apb write to %03h done with %0d descriptors accepted before it unchecked", paddr,
+              desc_accepted_q - desc_resolved);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
 
@@ -186,4 +224,11 @@ module mpim_top_checker
 
 endmodule
 
-bind mpim_top mpim_top_checker #(.NumPorts(NumPorts)) u_mpim_top_checker (.*);
+bind mpim_top mpim_top_checker #(
+  .NumPorts(NumPorts)
+) u_mpim_top_checker (
+  .*,
+  .desc_accept(u_host_port.desc_accept),
+  .desc_refused(u_host_port.u_write.desc_refused),
+  .desc_checked(u_sequencer.accept_valid)
+);

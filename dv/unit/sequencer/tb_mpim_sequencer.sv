@@ -74,6 +74,7 @@ module tb_mpim_sequencer;
   logic [31:0] ring_producer;
   logic halted;
   logic busy;
+  logic unchecked;
   logic [CmdPtrW-1:0] free_entries;
   logic ring_wait;
   logic record_posted;
@@ -114,6 +115,7 @@ module tb_mpim_sequencer;
       .host_seq_desc_valid_i(desc_valid),
       .host_seq_desc_i(desc),
       .seq_host_desc_ready_o(desc_ready),
+      .host_seq_desc_open_i(1'b0),
       .regs_seq_regions_i(regions),
       .regs_seq_ctx_enable_i(ctx_enable),
       .regs_seq_ring_base_i(ring_base),
@@ -123,6 +125,7 @@ module tb_mpim_sequencer;
       .seq_regs_ring_producer_o(ring_producer),
       .seq_regs_halted_o(halted),
       .seq_regs_busy_o(busy),
+      .seq_regs_unchecked_o(unchecked),
       .seq_regs_free_entries_o(free_entries),
       .seq_regs_ring_wait_o(ring_wait),
       .seq_regs_record_posted_o(record_posted),
