@@ -698,7 +698,8 @@ The registers are 32 bits wide at word addresses. An access to an
 unmapped or unaligned address, or a write with PSTRB other than 0xF, gets
 PSLVERR and changes nothing. A write to a read-only register is ignored
 without an error. Reserved bits read as zero. PREADY is high in every
-access phase.
+access phase, except for the writes held for descriptor ordering (see the
+end of this section).
 
 ======= ================= ====== ========================= ===========================================
 Offset  Name              Access Reset                     Fields
@@ -725,8 +726,10 @@ Offset  Name              Access Reset                     Fields
 ======= ================= ====== ========================= ===========================================
 
 ``irq_o`` is the OR of IRQ_STATUS bits whose IRQ_ENABLE bit is set. BUSY is
-set while any command is queued or being accepted. IRQ_STATUS.COMPLETION is
-set when RING_PRODUCER advances. RING_PRODUCER and RING_CONSUMER count
+set while any command is queued or being accepted. A descriptor counts from
+the cycle of its AW handshake, and a command until RING_PRODUCER has
+counted its record. IRQ_STATUS.COMPLETION is set when RING_PRODUCER
+advances. RING_PRODUCER and RING_CONSUMER count
 without wrapping at the ring size. RING_BASE and RING_SIZE may be written
 only while every accepted descriptor's record is acknowledged, and
 RING_CONSUMER may only advance, up to RING_PRODUCER.
@@ -774,6 +777,20 @@ Offset Name    Fields
 
 Region and enable changes apply to descriptors accepted after the APB
 write completes. Commands already accepted keep their status.
+
+A write to CONTROL with HALT_CLEAR set, to CTX_ENABLE or to the region
+table is held with PREADY low until every descriptor accepted up to the
+cycle of its setup phase has passed the accept-time checks. From the cycle
+after the setup phase until the write completes, the host port accepts no
+descriptor, and AWREADY and WREADY stay low for a descriptor write. A
+descriptor accepted in or before the setup phase is therefore checked
+under the old register state, and one accepted after the write completes
+under the new one. When no host write is ahead of those descriptors in the
+host port, the write has at most eight wait states, and six when a single
+descriptor is accepted in the setup phase. A descriptor that waits behind
+a host write in the host port (see Ordering) extends the hold by its wait,
+which lasts as long as the write pieces held ahead of it. Such a write
+that gets PSLVERR, and every other access, is not held.
 
 Performance targets
 -------------------

@@ -610,10 +610,12 @@ waits for the whole write.
 
 The write accept stage keeps the destination range of every descriptor
 from its acceptance until it has been handed to the sequencer or refused
-(at most three). A read that follows such a descriptor waits in its accept
-stage for the hand-off only when its range meets one of those
-destinations, and otherwise leaves the accept stage at once, because its
-hazard check then has nothing to find in the new command.
+(at most three). ``host_seq_desc_open`` is high while it keeps one and in
+the cycle of a descriptor's handshake, and no descriptor is taken while
+``regs_host_desc_hold`` is high. A read that follows such a descriptor
+waits in its accept stage for the hand-off only when its range meets one
+of those destinations, and otherwise leaves the accept stage at once,
+because its hazard check then has nothing to find in the new command.
 
 The host port keeps the command ranges of every descriptor it hands over
 at the entry given by its own count of handed descriptors, so a command
@@ -677,6 +679,18 @@ already counts the entries of the current cycle. The host port answers a
 descriptor that arrives while it is low with SLVERR and drops it.
 Validation, the region check and the context check form a pipeline behind
 the tail, and an entry becomes visible six cycles after its handshake.
+
+A descriptor is ordered against register writes at the host port's
+handshake. ``seq_regs_unchecked`` is a register of ``host_seq_desc_open``
+OR a descriptor in the first three accept stages. ``mpim_regs`` sets
+``regs_host_desc_hold`` at the end of the setup phase of a write that the
+accept checks read, and holds PREADY low while ``seq_regs_unchecked`` is
+high, so the region compare two stages after the hand-off, the context
+check and cancel mode all see one register state per descriptor. A halt
+clear therefore never meets a descriptor in the accept pipeline.
+STATUS.BUSY is the OR of a non-zero queue count, ``host_seq_desc_open``
+and a count of records handed to the vault ports whose acknowledgement has
+not yet advanced the producer index.
 
 The last accept stage compares the new command's source ranges (A when
 read, B when a vector) with the destination range of every queue entry,

@@ -524,6 +524,18 @@ module mpim_sequencer
       .rec_done_i(vp_seq_rec_done_i)
   );
 
+  // records handed to the vault ports and not yet counted by the producer index
+  logic [RecordTagW:0] records_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_open_q <= '0;
+    end else begin
+      records_open_q <= records_open_q + (RecordTagW + 1)'(record_fire)
+          - (RecordTagW + 1)'(record_posted);
+    end
+  end
+
   // head, tail and completion pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -569,7 +581,7 @@ module mpim_sequencer
   assign seq_data_complete_o = complete_q;
   assign seq_regs_ring_producer_o = producer;
   assign seq_regs_halted_o = halted_q;
-  assign seq_regs_busy_o = (used_q != '0) || host_seq_desc_open_i;
+  assign seq_regs_busy_o = (used_q != '0) || host_seq_desc_open_i || (records_open_q != '0);
   assign seq_regs_unchecked_o = unchecked_q;
   assign seq_regs_free_entries_o = CmdPtrW'(CountW'(QueueDepth) - used_q);
   assign seq_regs_ring_wait_o = ring_wait;

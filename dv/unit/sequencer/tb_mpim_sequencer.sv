@@ -835,7 +835,7 @@ module tb_mpim_sequencer;
     check(CheckFree, int'(free_entries) == QueueDepth - (pushed - fired), $sformatf(
           "free %0d, expected %0d", free_entries, QueueDepth - (pushed - fired)));
     check(CheckFree, desc_ready == (free_entries != 0), "ready against free entries");
-    check(CheckFree, busy == (pushed != fired), "busy");
+    check(CheckFree, busy == ((pushed != fired) || (count_posted != fired)), "busy");
 
     // release frontier safety
     release_dist = ptr_dist(head_now, int'(release_ptr));

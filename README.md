@@ -348,9 +348,6 @@ tests are also listed in `dv/tests/known_issues.txt`.
   until a held piece issues. Later host accesses compare against the whole
   range of a waiting write. `host_hold_pieces` does not reach the bound of
   four on purpose.
-- A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
-  few cycles after the host port accepts the descriptor, not at the host
-  port's acceptance.
 - `mpim_top.sv` (630 lines, most of them declarations and port lists) and
   `mpim_host_rbuf.sv` (614 lines) are past the 600-line guide.
 - CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
