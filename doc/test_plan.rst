@@ -78,14 +78,16 @@ These checks run in every top-level test.
        ENGINE_READ_TAGS and its range check
    * - ``mpim_engine_checker``
      - Bound to ``mpim_top``: every engine read and every accepted link
-       names a source sector that the oldest visible command owing it has
-       not yet read or linked, and every engine write a destination sector
-       not yet written. A record with OK or WRITE_ERROR follows the return
-       of every read or a link for each source sector, and the write and
-       acknowledgement of each destination sector, of its command. A
-       READ_ERROR record names the lowest erring sector, source A first, a
-       command with a read error ends with READ_ERROR or CANCELLED, and a
-       faulting or cancelled command has written nothing
+       names a source sector not yet read or linked by the oldest running
+       command owing it, or by the oldest command stopped in flight when no
+       running command owes it. Every engine write names a destination
+       sector of a running command not yet written. A command that never
+       ran owns no read or write. A record with OK or WRITE_ERROR follows
+       the return of every read or a link for each source sector, and the
+       write and acknowledgement of each destination sector, of its
+       command. A READ_ERROR record names the lowest erring sector, source
+       A first, a command with a read error ends with READ_ERROR or
+       CANCELLED, and a faulting or cancelled command has written nothing
 
 Main path
 ---------
@@ -444,8 +446,9 @@ for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
 there the write completes up to at least 30 cycles after the acceptance.
 The model applies the write and the descriptor in the order of their
 handshakes, with the descriptor first when both fall in one cycle, and
-gives the status from that order. Each test prints the offsets it reached
-and fails when they do not span both sides.
+gives the status from that order. HALT_CLEAR is written after every race,
+so that a wrong status does not carry into the next one. Each test prints
+the offsets it reached and fails when they do not span both sides.
 
 .. list-table::
    :header-rows: 1
@@ -495,9 +498,10 @@ and fails when they do not span both sides.
        Full build only
      - ``record_fp_flags``
    * - full ring held
-     - With RING_SIZE 0 and no consumer, one record is written and a full
-       queue of FILLs and zero-length COPYs waits for 600 cycles with the
-       bound checkers on. RING_PRODUCER must stay at one
+     - With RING_SIZE 0 and no consumer, one record is written and
+       acknowledged, and then a full queue of FILLs and zero-length COPYs
+       waits for 600 cycles with the bound checkers on. RING_PRODUCER must
+       stay at one
      - ``ring_full_hold``
    * - disabled commands among running ones
      - CTX_ENABLE is 0x00FF and the ring holds one record, so that records
