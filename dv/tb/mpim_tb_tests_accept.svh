@@ -2,6 +2,10 @@
 localparam int unsigned AcceptHoldCycles = 300;
 localparam logic [7:0] AcceptDescriptorId = 8'h09;
 
+// a queue entry can be freed when its record is handed to the vault port, some cycles before the
+// record's data beat reaches the vault
+localparam int unsigned RecordSlack = 16;
+
 typedef enum int {
   RaceHaltClear,
   RaceEnable,
@@ -18,7 +22,7 @@ bit accept_polling;
 always @(posedge clk_i) begin
   if (rst_ni && psel && penable && pready) begin
     if (pwrite && paddr == 12'(accept_race_addr)) accept_apb_write_cycle = cycle;
-    else if (accept_polling && paddr == 12'(RegStatus)) accept_status_polls[cycle] = prdata;
+    if (!pwrite && accept_polling && paddr == 12'(RegStatus)) accept_status_polls[cycle] = prdata;
   end
 end
 
@@ -244,7 +248,7 @@ task automatic test_accept_busy();
     // every poll from acceptance to the record write sees BUSY
     foreach (accept_status_polls[poll]) begin
       bit busy = accept_status_polls[poll][1];
-      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy) begin
+      if (poll > txn.accept_cycle + 1 && poll + RecordSlack < record_cycle && !busy) begin
         if (idle_polls == 0)
           tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
                              round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
@@ -273,7 +277,7 @@ task automatic test_accept_busy();
     if (busy_cycles + 2 < last_busy - first_busy + 1 || busy_cycles > idle_after - idle_before + 1)
       tb_error($sformatf("round %0d: BUSY_CYCLES %0d, polls give %0d to %0d", round, busy_cycles,
                          last_busy - first_busy + 1, idle_after - idle_before + 1));
-    if (busy_cycles + 2 < record_cycle - txn.accept_cycle)
+    if (busy_cycles + RecordSlack < record_cycle - txn.accept_cycle)
       tb_error($sformatf("round %0d: BUSY_CYCLES %0d, the record was written %0d cycles after the acceptance",
                          round, busy_cycles, record_cycle - txn.accept_cycle));
   end
