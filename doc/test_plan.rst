@@ -474,13 +474,11 @@ the offsets it reached and fails when they do not span both sides.
      - ``accept_region``
    * - BUSY and BUSY_CYCLES
      - STATUS is polled while a FILL waits behind held write pieces and
-       while one is accepted alone. Every poll from the acceptance to 16
-       cycles before the record's data beat must show BUSY, since the
-       entry can be freed when the record is handed to the vault port.
-       BUSY_CYCLES, cleared before each round, must lie within two cycles
-       of the span of busy polls and of the span between the idle polls
-       around them, and must cover the cycles from the acceptance to 16
-       cycles before the record's data beat
+       while one is accepted alone. Every poll from the acceptance to the
+       B handshake of the record write must show BUSY. BUSY_CYCLES, cleared
+       before each round, must lie within two cycles of the span of busy
+       polls and of the span between the idle polls around them, and must
+       cover the cycles from the acceptance to that B handshake
      - ``accept_busy``
    * - record write errors
      - The ring holds 32 records (RING_SIZE 5) and the vault answers every

@@ -2,10 +2,6 @@
 localparam int unsigned AcceptHoldCycles = 300;
 localparam logic [7:0] AcceptDescriptorId = 8'h09;
 
-// a queue entry can be freed when its record is handed to the vault port, some cycles before the
-// record's data beat reaches the vault
-localparam int unsigned RecordSlack = 16;
-
 typedef enum int {
   RaceHaltClear,
   RaceEnable,
@@ -18,8 +14,14 @@ longint unsigned accept_apb_write_cycle;
 int unsigned accept_race_addr;
 logic [31:0] accept_status_polls[longint unsigned];
 bit accept_polling;
+longint unsigned accept_record_b_cycle;
 
 always @(posedge clk_i) begin
+  if (rst_ni) begin
+    for (int port = 0; port < NumPorts; port++)
+      if (m_axi_bvalid[port] && m_axi_bready[port] && m_axi_bid[port] == 6'h01)
+        accept_record_b_cycle = cycle;
+  end
   if (rst_ni && psel && penable && pready) begin
     if (pwrite && paddr == 12'(accept_race_addr)) accept_apb_write_cycle = cycle;
     if (!pwrite && accept_polling && paddr == 12'(RegStatus)) accept_status_polls[cycle] = prdata;
@@ -209,7 +211,6 @@ task automatic test_accept_busy();
     longint unsigned idle_before = 0;
     longint unsigned idle_after = 0;
     int unsigned idle_polls = 0;
-    logic [15:0] tag;
 
     apb.write(RegControl, 32'h2);
     accept_status_polls.delete();
@@ -223,7 +224,6 @@ task automatic test_accept_busy();
       end
       begin
         repeat (10) @(posedge clk_i);
-        tag = next_tag;
         txn = accept_descriptor(make_descriptor(OpFill, TypeU32, 512, 0, 0, 64'(target), random64()));
         wait_accepted(txn);
         if (held) begin
@@ -239,18 +239,18 @@ task automatic test_accept_busy();
     accept_polling = 1'b0;
     read_counter('h040, busy_cycles);
 
-    foreach (records_seen[n]) if (records_seen[n][47:32] == tag) record_cycle = records_seen_cycle[n];
+    if (accept_record_b_cycle > txn.accept_cycle) record_cycle = accept_record_b_cycle;
     if (record_cycle == 0) begin
-      tb_error("the descriptor's record was never written");
+      tb_error("the descriptor's record was never acknowledged");
       continue;
     end
 
-    // every poll from acceptance to the record write sees BUSY
+    // every poll from acceptance to the record's acknowledgement sees BUSY
     foreach (accept_status_polls[poll]) begin
       bit busy = accept_status_polls[poll][1];
-      if (poll > txn.accept_cycle + 1 && poll + RecordSlack < record_cycle && !busy) begin
+      if (poll > txn.accept_cycle + 1 && poll < record_cycle && !busy) begin
         if (idle_polls == 0)
-          tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record written at %0d",
+          tb_error($sformatf("round %0d: STATUS %h at cycle %0d, descriptor accepted at %0d and its record acknowledged at %0d",
                              round, accept_status_polls[poll], poll, txn.accept_cycle, record_cycle));
         idle_polls++;
       end
@@ -272,13 +272,13 @@ task automatic test_accept_busy();
     end
 
     // a poll can sample STATUS a cycle away from the counter's view
-    $display("round %0d: accepted at %0d, record at %0d, BUSY polled from %0d to %0d, BUSY_CYCLES %0d",
+    $display("round %0d: accepted at %0d, record acknowledged at %0d, BUSY polled from %0d to %0d, BUSY_CYCLES %0d",
              round, txn.accept_cycle, record_cycle, first_busy, last_busy, busy_cycles);
     if (busy_cycles + 2 < last_busy - first_busy + 1 || busy_cycles > idle_after - idle_before + 1)
       tb_error($sformatf("round %0d: BUSY_CYCLES %0d, polls give %0d to %0d", round, busy_cycles,
                          last_busy - first_busy + 1, idle_after - idle_before + 1));
-    if (busy_cycles + RecordSlack < record_cycle - txn.accept_cycle)
-      tb_error($sformatf("round %0d: BUSY_CYCLES %0d, the record was written %0d cycles after the acceptance",
+    if (busy_cycles + 2 < record_cycle - txn.accept_cycle)
+      tb_error($sformatf("round %0d: BUSY_CYCLES %0d, the record was acknowledged %0d cycles after the acceptance",
                          round, busy_cycles, record_cycle - txn.accept_cycle));
   end
 endtask
