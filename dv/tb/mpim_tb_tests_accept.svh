@@ -143,7 +143,6 @@ endtask
 task automatic race_sweep(race_kind_e kind);
   logic [39:0] target;
   logic [39:0] held_sector;
-  bit offsets_seen[int];
   int most_before[2] = '{0, 0};
   int most_after[2] = '{0, 0};
   host.stall_pct = 0;
