@@ -14,7 +14,10 @@ and the sequencer also have testbenches of their own.
 Tests are listed with their seeds and builds in ``dv/tests/tests.txt``. A
 test that fails because a feature is not built yet, or because a target is
 missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
-with its reason.
+with the failure it expects and its reason. The expected failure is the end
+of the test's FAIL line (``6 errors``, ``hung after``) and a fixed part of
+its first error message. A listed line that ends in any other way, passes,
+times out or stops on an assertion fails the run.
 
 The host model and every vault model draw from generators of their own,
 seeded from the test seed and a fixed stream number, and the cycle count is

@@ -92,10 +92,35 @@ build() {
   fi
 }
 
+# a known issue as the failure it expects and the fixed part of the first error, tab separated
+known_entry() {
+  awk -F'|' -v name="$1" -v build="$2" -v seed="$3" '
+    /^#/ { next }
+    {
+      split($1, key, " ")
+      if (key[1] != name || key[2] != build || key[3] != seed) next
+      for (i = 2; i <= 3; i++) gsub(/^ +| +$/, "", $i)
+      print $2 "\t" $3
+      exit
+    }' "$known"
+}
+
+# the listed failure is matched only by the same FAIL line and first error, after a normal
+# end of the simulation with no assertion message
+known_match() {
+  local name=$1 seed=$2 log=$3 rc=$4 result=$5 expected=$6 first_error=$7 got first
+  [ $rc -eq 0 ] && [[ $result == "FAIL $name seed $seed: "* ]] || return 1
+  got=${result#"FAIL $name seed $seed: "}
+  [ "$got" = "$expected" ] || [[ $got == "$expected "* ]] || return 1
+  first=$(grep -m1 -E '^[0-9]+: error: ' "$log")
+  [[ $first == *"$first_error"* ]] || return 1
+  ! grep -qE '^%Error|Assertion failed' "$log"
+}
+
 run() {
   local name=$1 seed=$2 build=$3
   shift 3
-  local log="$build_dir/logs/${name}_${build}_$seed.log" result
+  local log="$build_dir/logs/${name}_${build}_$seed.log" result entry expected first_error tag
   local coverage=()
   covered "$build" && coverage=(+verilator+coverage+file+"$build_dir/coverage/${name}_${build}_$seed.dat")
   if [ ! -x "$build_dir/$build/Vmpim_tb" ]; then
@@ -106,16 +131,35 @@ run() {
     +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage[@]}" "$@" >"$log" 2>&1
   local rc=$?
   result=$(grep -m1 -E '^(PASS|FAIL) ' "$log")
+  entry=$(known_entry "$name" "$build" "$seed")
+  IFS=$'\t' read -r expected first_error <<<"$entry"
+
   if [ $rc -eq 0 ] && [[ $result == PASS* ]]; then
-    echo "PASS $name $build seed $seed"
-  elif [ $rc -eq 124 ]; then
-    echo "FAIL $name $build seed $seed: wall-clock time-out after $test_timeout s ($log)"
+    if [ -n "$entry" ]; then
+      echo "FAIL $name $build seed $seed: passes, but $known still lists it"
+    else
+      echo "PASS $name $build seed $seed"
+    fi
+    return
+  fi
+
+  if [ -z "$entry" ]; then
+    tag=""
+  elif [ "$expected" = "?" ]; then
+    tag=" [known issue whose failure is not recorded]"
+  elif known_match "$name" "$seed" "$log" "$rc" "$result" "$expected" "$first_error"; then
+    tag=" [known issue]"
   else
-    echo "FAIL $name $build seed $seed: ${result:-exit code $rc} ($log)"
+    tag=" [not the known failure: $expected, \"$first_error\"]"
+  fi
+  if [ $rc -eq 124 ]; then
+    echo "FAIL $name $build seed $seed: wall-clock time-out after $test_timeout s ($log)$tag"
+  else
+    echo "FAIL $name $build seed $seed: ${result:-exit code $rc} ($log)$tag"
   fi
 }
-export -f run covered
-export build_dir test_timeout COVERAGE
+export -f run covered known_entry known_match
+export build_dir test_timeout known COVERAGE
 
 # a line is name seed build [tier] [plusargs]; the tier is ci (the default,
 # run by make test) or full (make test-full only). TIER=ci keeps the ci lines.
@@ -174,16 +218,11 @@ failed=0
 blocking=0
 while read -r line; do
   [ -z "$line" ] && continue
-  set -- $line
-  if [ "$1" = PASS ]; then
+  if [[ $line == PASS* ]]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
-    if grep -qE "^$2 $3 ${5%:}( |$)" "$known" 2>/dev/null; then
-      line="$line [known issue]"
-    else
-      blocking=$((blocking + 1))
-    fi
+    [[ $line == *" [known issue]" ]] || blocking=$((blocking + 1))
   fi
   echo "$line"
 done <<<"$results"

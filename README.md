@@ -113,8 +113,14 @@ reads memory. See the known issues.
 The top-level testbench builds at the shipped size (`full`, `intmove`) and
 at four ports and four commands (`full4`, `intmove4`), named in the third
 column of `dv/tests/tests.txt`. The fourth column puts each test in the
-`ci` tier or only in `full`. Test failures listed in
-`dv/tests/known_issues.txt` are reported but do not fail `make test`.
+`ci` tier or only in `full`. A line listed in `dv/tests/known_issues.txt`
+does not fail the run when its FAIL line ends as the entry expects (for
+example `8 errors` or `hung after`) and its first error contains the
+entry's text. Any other outcome of a listed line fails, a pass included,
+and so does an entry marked `?`, whose failure was never recorded on this
+RTL (the full-size lines of `reset_traffic`, `target_host_latency`,
+`host_latency_phases`, `cross_bank_link`, `link_flush` and
+`reserve_links`).
 
 CI runs `.ci/run` in a fresh clone with an empty home folder. Lint, elab
 and formal run beside `make test` followed by `make coverage-report`. With
