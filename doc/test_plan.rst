@@ -135,6 +135,10 @@ Main path
        (including HALT_CLEAR and COUNTER_CLEAR) leaves IRQ_STATUS alone, a
        one clears exactly its bit, and ``irq_o`` follows IRQ_ENABLE
      - ``irq_status``
+   * - counters after reset
+     - Every counter reads 0 twenty cycles after reset, with no access or
+       command since
+     - ``counters_after_reset``
    * - long streams
      - More commands than queue entries, random lengths and opcodes, operands congruent modulo 8 KiB
      - ``stream``, ``random_mix``, ``aligned_8k``, ``copy_ring``
@@ -810,14 +814,32 @@ some mutants, of testbench code scheduled with it). The baseline build
 fills the cache. These options apply to the mutant copies only, and ``make test``
 builds as before.
 
+A row can instead name an equivalence check, ``eqy:`` followed by the name
+of an eqy configuration in ``dv/mutants``. The mutated file of the copy is
+compared with the tree, and the row passes when every partition is proved
+equivalent. M20, the reset value of the valid flop of the next free tag in
+``mpim_vault_port_tags``, is checked this way on one vault port, where that
+module keeps both the host read tags and the host write tags. Its harness
+(``mpim_vault_port_reset_env``) starts the port in reset and keeps the host
+read valid low in the first cycle after reset, as ``mpim_host_read`` does,
+because that valid is gated by ``rhaz_valid_q``, which resets low. The two
+tag valid flops, the AR hold and room flops, the host AW valid flop and the
+harness signals are left unmatched, so that their reset values lie inside
+the partitions that use them, and ``abc pdr`` proves those partitions. Only
+flops and the harness ports are cut points, because a cut at the tags'
+own ports would free their hold input.
+
 Rows whose drawn text is gone from the RTL leave the table
 (``draw.py drop``), and rows of the same unit and kind are drawn in their
 place (``draw.py <unit> <count> <test> <files> --kind <kind>``). A row
 whose line moved to a file split from the drawn one keeps its text and
-names the new file.
+names the new file. A row whose logic moved under new names is placed on
+the line that now does its job, with the same fault (M20).
 
 A survivor without a killing test or a proof may be waived, two at most,
-each with its reason in ``dv/mutants/waived.tsv``. M12 is waived because its
+each with its reason in ``dv/mutants/waived.tsv``. Every other survivor
+fails ``make mutants``, including those listed with their reasons in
+``dv/mutants/known_survivors.tsv``. M12 is waived because its
 changed reset value is overwritten before it can matter. M21 is waived
 because the specification gives only the one-eighth floor of the host
 share and the mutant only delays a waiting host write's first beat of

@@ -5,9 +5,10 @@
 # watchdog included. A build error or a wall-clock time-out is not a kill.
 #
 # MUTANTS may name the rows to run, for example MUTANTS="M12 M28".
-# A row's test is a make target of a unit testbench, or top: followed by
+# A row's test is a make target of a unit testbench, top: followed by
 # top-level tests as in dv/tests/tests.txt but in the order name build seed
-# [plusargs], several separated by semicolons.
+# [plusargs], several separated by semicolons, or eqy: followed by the name of
+# an equivalence check in this folder that compares the copy with the tree.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
@@ -23,7 +24,7 @@ export TEST_TIMEOUT=${MUTANT_TIMEOUT:-900}
 # each copy compiles the same C++ apart from the mutated module, so every
 # copy shares one compiler cache, kept apart from that of make test so that
 # its hit rate can be read
-export CCACHE_DIR=$root/build/ccache-mutants CCACHE_BASEDIR=$root
+export CCACHE_DIR=${MUTANT_CCACHE_DIR:-$root/build/ccache-mutants} CCACHE_BASEDIR=$root
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -53,6 +54,24 @@ run_one() {
   fi
   local status
   case "$test" in
+    eqy:*)
+      local config="$tree/${test#eqy:}.eqy"
+      sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$tree|g" "$root/dv/mutants/${test#eqy:}.eqy" > "$config"
+      (cd "$tree" && timeout "$TEST_TIMEOUT" eqy -j 2 -d "$tree/eqy" -f "$config" > "$tree/out.txt" 2>&1)
+      local proof="" state
+      for state in PASS FAIL UNKNOWN TIMEOUT ERROR; do
+        [ -e "$tree/eqy/$state" ] && proof=$state
+      done
+      if [ "$proof" = PASS ]; then
+        echo "EQUIVALENT $id: proved by eqy ${test#eqy:} ($((SECONDS - began)) s)"
+      elif [ "$proof" = FAIL ]; then
+        echo "SURVIVED $id: eqy ${test#eqy:} found a difference ($file:$line)"
+      else
+        echo "UNPROVED $id: eqy ${test#eqy:} ended with ${proof:-no status} after $((SECONDS - began)) s"
+      fi
+      rm -rf "$tree"
+      return
+      ;;
     top:*)
       if grep -qx "${test#top:}" "$work/baseline_failed"; then
         echo "UNTESTED $id: its tests fail without the mutant"
@@ -122,7 +141,7 @@ export UNIT_VERILATOR="verilator $BUILD_OPTS"
 
 # A unit row's target must pass on the unchanged tree, or its row decides
 # nothing. These baselines run beside that of the top-level tests.
-unit_tests=$(cut -f7 <<<"$rows" | grep -v '^top:' | sort -u)
+unit_tests=$(cut -f7 <<<"$rows" | grep -vE '^(top|eqy):' | sort -u)
 : > "$work/unit_baseline"
 if [ -n "$unit_tests" ]; then
   copy_tree "$work/unit_base"
@@ -163,8 +182,8 @@ if [ -n "$unit_tests" ]; then
 fi
 
 results=$(tr '\t' '\0' <<<"$rows" | tr '\n' '\0' | xargs -0 -n 7 -P "$parallel" bash -c 'run_one "$@"' _)
-# a survivor named in a list gets that list's label and reason: waived when it is
-# shown equivalent (two at most), known when it still needs a test that kills it
+# a survivor named in a list gets that list's label and reason: waived (two at most)
+# passes, known still fails the run until a test kills it or a proof covers it
 relabel() {
   local list=$1 label=$2 id reason
   [ -f "$list" ] || return 0
@@ -178,8 +197,9 @@ relabel "$root/dv/mutants/known_survivors.tsv" KNOWN
 [ -n "$baseline" ] && echo "$baseline"
 echo "$results" | sort
 killed=$(grep -c '^KILLED' <<<"$results")
+proved=$(grep -c '^EQUIVALENT' <<<"$results")
 waived=$(grep -c '^WAIVED' <<<"$results")
-others=$(grep -cE '^(SURVIVED|NOBUILD|GONE|TIMEOUT|UNTESTED)' <<<"$results")
+others=$(grep -cE '^(SURVIVED|NOBUILD|GONE|TIMEOUT|UNTESTED|UNPROVED)' <<<"$results")
 if [ "$waived" -gt 2 ]; then
   echo "FAIL more than two survivors waived"
   others=$((others + waived - 2))
@@ -188,6 +208,6 @@ known_count=$(grep -c '^KNOWN' <<<"$results")
 if [ -n "${OBJCACHE:-}" ]; then
   echo "compiler cache: $(ccache -s | grep -m2 -E '^ *(Hits|Misses):' | tr -s ' ' | tr '\n' ' ')"
 fi
-echo "$waived waived, $known_count known survivors"
-echo "$killed passed, $((others + known_count)) failed"
-[ "$others" -eq 0 ]
+echo "$killed killed, $proved proved equivalent, $waived waived, $known_count known survivors"
+echo "$((killed + proved)) passed, $((others + known_count)) failed"
+[ $((others + known_count)) -eq 0 ]

@@ -756,6 +756,7 @@ endtask
 `include "mpim_tb_tests_regs.svh"
 `include "mpim_tb_tests_hold.svh"
 `include "mpim_tb_tests_host.svh"
+`include "mpim_tb_tests_mutants.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
@@ -835,6 +836,7 @@ bit test_found;
 `MPIM_TB_TEST(target_host_share_ports)
 `MPIM_TB_TEST(host_hold_pieces)
 `MPIM_TB_TEST(host_multi_id)
+`MPIM_TB_TEST(counters_after_reset)
 
 task automatic run_test();
   string reason;
