@@ -4,7 +4,8 @@
 # product is never changed. A mutant is killed when its test fails, a cycle
 # watchdog included. A build error or a wall-clock time-out is not a kill.
 #
-# MUTANTS may name the rows to run, for example MUTANTS="M12 M28".
+# MUTANTS may name the rows to run, for example MUTANTS="M12 M28", and
+# MUTANT_CCACHE_DIR another compiler cache for the copies.
 # A row's test is a make target of a unit testbench, top: followed by
 # top-level tests as in dv/tests/tests.txt but in the order name build seed
 # [plusargs], several separated by semicolons, or eqy: followed by the name of
