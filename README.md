@@ -40,10 +40,12 @@ What the current RTL does, as exercised by the tests listed below:
   buffer streams through it, with read bursts of different IDs
   interleaved on R and the oldest read of an ID cutting through.
 - Hazard filter: every host access is checked against every earlier
-  command's ranges and every earlier host access in flight. Reads that must
-  wait go to a four-entry hold table, and the sector pieces of a write that
-  must wait go with their data to a four-entry write hold, so later
-  accesses that overlap nothing pass them. A command that meets an earlier host access
+  command's ranges and every earlier host access in flight. A read that
+  must wait moves to its own hold entry (one per read burst the port can
+  accept), and the sector pieces of a write that must wait go with their
+  data to a four-entry write hold, so later accesses that overlap nothing
+  pass them. Reads of one ID issue in acceptance order, past reads
+  answered with an error. A command that meets an earlier host access
   waits for it through a per-entry host wait.
 - Commands: COPY, FILL and the integer operations ADD, SUB, MIN, MAX, AND,
   OR, XOR, SLL, SRL, SRA and CMPSEL on I32, U32, I64 and U64 with vector or
@@ -65,7 +67,10 @@ What the current RTL does, as exercised by the tests listed below:
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
-  SLVERR refusal when the 32-entry queue is full.
+  SLVERR refusal when the 32-entry queue is full. A descriptor is ordered
+  against HALT_CLEAR, CTX_ENABLE and region-table writes, and counts for
+  STATUS.BUSY, from the host port's acceptance: such an APB write is held
+  with PREADY low until the descriptors accepted before it are checked.
 - Precise faults: READ_ERROR names the failing sector of lowest offset,
   source A when both fail at that offset.
   Slots of a command cancelled or faulted in flight are flushed once its
@@ -253,16 +258,6 @@ tests are also listed in `dv/tests/known_issues.txt`.
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap at a queue of three;
   larger sizes are not model-checked.
-- The return buffer in 64-B granules (AR6) is built. Its first version
-  returned R beats of one ID out of order with wrong data under 256-B host
-  reads, because a burst parked in the same cycle as the first piece of
-  another burst kept a stale burst index on its granule, and a later pick
-  of that granule sent it for the wrong burst. The host port checker now
-  follows the granules of every burst and compares each host R beat with
-  the vault beats written to its granule, and `host_multi_id` (many IDs,
-  reads of 64 B to 16 KiB under engine load) caught the first version at
-  four ports on every seed tried. Both pass on the landed RTL, at four
-  ports and at full size.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, are reached at four ports but not at full size.
   `reset_traffic` sets ENGINE_READ_TAGS to 32, tops every port up with
