@@ -163,7 +163,7 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 31 rows of deliberate test bugs. 24 were killed in the last run of the whole table, and in runs of their rows alone on the landed RTL M44, M45 and M46 were killed (`counters_after_reset`, `host_multi_id` and `lane_clash`) and M20 was proved equivalent by eqy. M12 and M21 are waived with their reasons, and M43 survives (`dv/mutants/known_survivors.tsv`), which fails the step. M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
+| Mutants | 31 rows of deliberate test bugs. 24 were killed in the last run of the whole table, and in runs of their rows alone on the landed RTL M43, M44, M45 and M46 were killed (`shared_source`, `counters_after_reset`, `host_multi_id` and `lane_clash`) and M20 was proved equivalent by eqy. M12 and M21 are waived with their reasons, and no other row survives. M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
 | CI time | eight cores, shared: lint 3,049 s, elab 2,141 s, formal 371 s, tests 4,038 s, mutants 4,297 s beside them; passed in 4,297 s with 11,271 s of processor time. Two cores (`taskset -c 0,1`, on the RTL before the merge of this round's work, at load average 13 to 31 with 23 to 33 GB of swap in use): passed in 10,370 s with 10,535 s of processor time (lint 710 s, elab 389 s, formal 479 s, tests 5,126 s, mutants 3,827 s of processor time), over the one-hour aim even on processor time alone | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
@@ -383,12 +383,6 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (780 to 2,400 engine beats per port over the seeds tried), because the
   pacing of its copy stream counts queued host writes as possible
   descriptors.
-- Mutant M43, drawn for the lanes' issue stage, survives and fails
-  `make mutants`. It makes the issue stage check the B bank also for a
-  scalar B and for a slot named by both sources, which adds bubbles but
-  no wrong access. The specification gives no issue rate for such
-  streams, so no test can bound it, and the two waivers are taken by M12
-  and M21.
 - M21 is waived because the specification gives only the one-eighth
   floor of the host share; a saturated port with 64-B host writes, where
   a test might tell it apart, has not been measured for either design.
