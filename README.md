@@ -163,7 +163,7 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
 | Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 24 chosen lines on the RTL that lands: 16 pass (`target_lanes` 1 and 2, `target_copy`, `target_host_share` 1 and 2, `target_host_share_ports` 1 and 2, `passthrough`, `lane_clash`, `shared_source`, `forward_hold`, `random_chain` 1 and 2, `host_multi_id` on both builds, `host_long_read`) and 8 fail, all listed (`host_latency_phases`, `target_host_latency`, `wgap`, `reset_traffic` 1 to 4, and the round of `lane_link` whose producer lies in another bank). The other lines of the full tier were not run on this RTL | `make test-full` |
+| Full-size tests | 12 chosen lines on the RTL that lands: 11 pass (`target_lanes` 2, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1 fails (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -175,25 +175,26 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests at full size (`make test-full` lines) on the RTL that
-lands (the merge of the forwarding, host-port and W-gap work), except
-where a row says otherwise. Each missed target is in the known issues.
+lands, except where a row says otherwise. LANES_ACTIVE counts one cycle
+per sector that enters the lanes. Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 95.4% (83.0% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 94.3% (81.4% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 89.5% (1,536 sectors in a window of 1,716 cycles, 77.8% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 93.4% (1,536 sectors in 1,643 cycles, 80.7% to the last record) | at least 90% | `target_lanes` seed 2 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record) | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) | at most 4 | `host_latency_phases` |
-| Added latency of a host read with no hazard, under engine load | up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`); up to 9 in `target_host_latency`; up to 62 at four ports, where the load is heavier per port (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
-| Added latency of a host read with no hazard, behind reads of other IDs | up to 7 cycles, mean 4.0 | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) at full size, on the RTL before the per-burst read hold; 3 at four ports | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, behind eight reads that wait for a command | 3 cycles, at full size and at four ports | at most 4 | `host_waiting_reads` |
+| Added latency of a host read with no hazard, under engine load | at full size, on the RTL before the per-burst read hold and the granule owners: up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`), up to 9 in `target_host_latency`; at four ports, where the load is heavier per port, up to 62, mean 9.12 (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
+| Added latency of a host read with no hazard, behind reads of other IDs | 3 cycles at four ports; up to 7, mean 4.0, at full size on the RTL before the per-burst read hold | at most 4 | `host_latency_phases` |
 | Host share of a port's data beats, 64-B accesses over eight ports | 16.9% | at least 12.5% | `target_host_share` seed 1 |
 | Host share of a port's data beats, 256-B accesses over eight ports | 19.7% | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3% | at least 12.5% | `target_host_share_ports` |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3%, on the RTL before this round's host changes | at least 12.5% | `target_host_share_ports` |
 | Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 33.4 and 37.0 B per cycle | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 3 on vault 18 | 0 | `wgap` |
 | W beat slots lost between due sectors, zero-latency stream of 2 KiB copies at four ports | 32, on the RTL before the merge of the forwarding and host-port work | 0 | `wgap` on `full4` with `+WGAP_BYTES=2048` |
-| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0% | none specified | `lane_clash` |
-| Lanes active, E = D × D with both sources linked to one producer slot | 57.1% (256 of 1,536 source sectors read from the vault) | none specified | `shared_source` |
+| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0%, counted while LANES_ACTIVE counted every cycle in which a lane slice held a sector | none specified | `lane_clash` |
+| Lanes active, E = D × D with both sources linked to one producer slot | 57.1% (256 of 1,536 source sectors read from the vault), counted as `lane_clash` was | none specified | `shared_source` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
 described in `doc/synthesis.rst`. A unit built from parts takes the parts'
@@ -258,6 +259,13 @@ tests are also listed in `dv/tests/known_issues.txt`.
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap at a queue of three;
   larger sizes are not model-checked.
+- The lanes target is missed with random operand placement. Since
+  LANES_ACTIVE counts one cycle per sector entering the lanes, 24 queued
+  16 KiB F32 adds at vault latency 100 to 250 keep the lanes active in
+  89.5% of the window (`target_lanes` seed 1, listed) and in 93.4% with
+  8 KiB aligned operands (seed 2). The earlier counter, which counted
+  every cycle in which any lane slice held a sector, gave 95.4% and 94.3%
+  on the same streams. The gaps have not been traced to their source.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, are reached at four ports but not at full size.
   `reset_traffic` sets ENGINE_READ_TAGS to 32, tops every port up with
@@ -301,7 +309,8 @@ tests are also listed in `dv/tests/known_issues.txt`.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
 - The host port misses timing with the granule return buffer
-  (`make synth-mpim_host_port`, 537,080 cells, -174.2 ps, total negative
+  (`make synth-mpim_host_port` on the RTL before the granule owner record
+  and the per-burst read hold, 537,080 cells, -174.2 ps, total negative
   slack -61,138 ps). The worst paths run from the return buffer's target
   granule to the target's remaining beat count and address (26 logic
   levels), and from the vault ports' AR readies into the granule busy bits
@@ -344,13 +353,20 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - The slot flush of a stopped command waits until none of its writeback
   reads waits for a grant. This is argued, not proved: the sequencer's
   formal harness ties the writeback's busy mask to zero.
+- An APB write to CONTROL with HALT_CLEAR set, to CTX_ENABLE or to the
+  region table is held with PREADY low until every descriptor accepted
+  before it has passed the accept-time checks, and the host port takes no
+  descriptor meanwhile. Behind held host write pieces the hold lasted up
+  to 407 cycles in `accept_halt_clear`. The bound of eight wait states
+  that `doc/interface.rst` gives when no host write is ahead comes from
+  reading the RTL and is not measured by a test.
 - A waiting host write with more than four pieces that must wait, counted
   over all waiting writes, holds the writes and descriptors behind it
   until a held piece issues. Later host accesses compare against the whole
   range of a waiting write. `host_hold_pieces` does not reach the bound of
   four on purpose.
-- `mpim_top.sv` (630 lines, most of them declarations and port lists) and
-  `mpim_host_rbuf.sv` (614 lines) are past the 600-line guide.
+- `mpim_top.sv` (642 lines, most of them declarations and port lists) and
+  `mpim_host_rbuf.sv` (672 lines) are past the 600-line guide.
 - CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
   RTL before this round's merge, `.ci/run` passed in 10,370 s with 10,535 s
   of processor time, so even with both cores busy throughout it needs
