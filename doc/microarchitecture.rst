@@ -311,7 +311,8 @@ Completion. A sector leaves the completion queue two cycles after slice
 raise ``lanes_opbuf_result_ready``. The sticky floating-point flags of a
 sector are gathered along the slices as their writes pass.
 ``lanes_seq_flags`` carries the flags of a command once, after its last
-sector.
+sector. ``lanes_regs_active`` is high for one cycle per sector, when the
+sector starts in slice 0. For a split sector that is its second entry.
 
 The lanes skip entries with ``run`` low and start no new sector of an
 entry whose ``run`` falls. ``lanes_seq_done_ptr`` is the oldest of the
@@ -579,15 +580,30 @@ acknowledged, or when a host read has returned all its data. A read with
 no hazard shows AR at the vault port two cycles after its handshake, and
 the vault port grants it in that cycle when a host read tag is free.
 
-A read with a wait moves to a four-entry hold table and returns to issue
-when its waits clear, so later reads that overlap nothing pass it. When
-the table is full, a read that must wait takes the place of a held read
-that is released in the same cycle. Reads of one ID issue in arrival
-order, so a later read of the ID of a held read also waits in the table,
-until every older read of its ID has issued all its pieces. A later read
-could otherwise fill the return buffer with data that cannot leave before
-the held read's data, which would then find no room. A write
-is accepted with its first W beat and its data goes to an eight-beat
+A read with a wait leaves the issue stage one cycle after it enters, for
+the hold entry of its read burst, and the next accepted read can enter the
+issue stage in that cycle. Every read burst has a hold entry, so later reads that overlap
+nothing pass any number of waiting reads. The entry keeps the read's wait
+masks and the start beat and length it was accepted with, and its page
+and first sector are taken from the hazard filter's range of the burst.
+Held reads whose waits have cleared are picked round-robin, one per cycle,
+into a register in front of the issue stage, and the read in that register
+enters the issue stage ahead of newly accepted reads as soon as it is free.
+
+Reads of one ID issue in arrival order, so a later read of the ID of a
+held read also waits in its hold entry until every older read of its ID
+has issued all its pieces. A later read could otherwise fill the return
+buffer with data that cannot leave before the held read's data, which
+would then find no room. Each read is linked for this to the youngest
+older read of its ID that has pieces, and waits until that read has issued
+its last piece. A read answered with SLVERR (an illegal burst or an
+aperture read) has no pieces and is not linked, so a read behind it waits
+for the reads ahead of it. The order of responses uses a second link per
+read, to the youngest older read of its ID whatever its kind, and write
+responses use the same table with every write treated as a burst without
+pieces.
+
+A write is accepted with its first W beat and its data goes to an eight-beat
 buffer. A write without a wait issues its sector pieces from the write
 issue stage in address order. A write with a wait is walked there one
 piece at a time. While it is walked, the write compares of the hazard
@@ -602,18 +618,19 @@ pass the held pieces. The write's single B is returned when every piece
 has its response, in order per ID. When all four hold entries are taken, a
 piece that must wait stays in the issue stage and later writes and
 descriptors wait behind it. Four entries hold a piece from each of four
-waiting writes, as the read hold table holds four reads, or the owed
-sectors of a 1 KiB write. Each entry is one sector of flops, so the bound
-is set by area. Later host accesses still compare against the whole range
-of a waiting write, so an access that meets only an already written piece
-waits for the whole write.
+waiting writes, or the owed sectors of a 1 KiB write. Each entry is one
+sector of flops, so the bound is set by area. Later host accesses still
+compare against the whole range of a waiting write, so an access that
+meets only an already written piece waits for the whole write.
 
 The write accept stage keeps the destination range of every descriptor
 from its acceptance until it has been handed to the sequencer or refused
-(at most three). A read that follows such a descriptor waits in its accept
-stage for the hand-off only when its range meets one of those
-destinations, and otherwise leaves the accept stage at once, because its
-hazard check then has nothing to find in the new command.
+(at most three). ``host_seq_desc_open`` is high while it keeps one and in
+the cycle of a descriptor's handshake, and no descriptor is taken while
+``regs_host_desc_hold`` is high. A read that follows such a descriptor
+waits in its accept stage for the hand-off only when its range meets one
+of those destinations, and otherwise leaves the accept stage at once,
+because its hazard check then has nothing to find in the new command.
 
 The host port keeps the command ranges of every descriptor it hands over
 at the entry given by its own count of handed descriptors, so a command
@@ -668,6 +685,21 @@ vault R handshake to the host port's skid    0
 second vault beat to host R valid            1
 =========================================== ======
 
+Granules are freed in the order in which bursts of different IDs leave, so
+the head can stop at a granule that a read of the previous lap still holds
+while a burst has already taken the granules before it. The next granule of
+a burst can therefore still belong to another read. Each granule records
+the burst whose piece issued on it, from that issue until its host beat
+leaves. The target launches a granule, cuts through to it or marks it ready
+for its burst only while that burst owns it. To the target, a granule of
+another burst holds no vault beats, and it does not keep the owner of that
+granule from being chosen. A burst that gives up the target before its
+next granule is its own is marked ready when the piece that takes that
+granule issues.
+The owner is compared with the target burst at every granule before the
+target granule selects the count, which keeps the comparison off the path
+from the target granule to its count and RAM address.
+
 Sequencer
 ---------
 
@@ -677,6 +709,18 @@ already counts the entries of the current cycle. The host port answers a
 descriptor that arrives while it is low with SLVERR and drops it.
 Validation, the region check and the context check form a pipeline behind
 the tail, and an entry becomes visible six cycles after its handshake.
+
+A descriptor is ordered against register writes at the host port's
+handshake. ``seq_regs_unchecked`` is a register of ``host_seq_desc_open``
+OR a descriptor in the first three accept stages. ``mpim_regs`` sets
+``regs_host_desc_hold`` at the end of the setup phase of a write that the
+accept checks read, and holds PREADY low while ``seq_regs_unchecked`` is
+high, so the region compare two stages after the hand-off, the context
+check and cancel mode all see one register state per descriptor. A halt
+clear therefore never meets a descriptor in the accept pipeline.
+STATUS.BUSY is the OR of a non-zero queue count, ``host_seq_desc_open``
+and a count of records handed to the vault ports whose acknowledgement has
+not yet advanced the producer index.
 
 The last accept stage compares the new command's source ranges (A when
 read, B when a vector) with the destination range of every queue entry,
@@ -705,3 +749,15 @@ cycle, and the entry becomes
 data-complete in the following cycle. ``seq_data_complete[e]`` is high for
 an entry that has executed with every write acknowledged, that never ran,
 or that has been drained in this way.
+
+Records (``mpim_seq_record``) are loaded in order once their entry is
+data-complete and the ring has room. An entry whose status is still OK at
+load gets WRITE_ERROR when the writeback reports a write error. Only such
+entries pass on their sticky flags, and every other status carries zero
+flags. The write response of each record is kept per record tag with
+its error bit, and the producer index advances over acknowledged records in
+order. The write error event that feeds WRITE_ERRORS and
+IRQ_STATUS.WRITE_ERROR is raised as the producer passes a record, once for
+a WRITE_ERROR status and once for an error on the record's own write. A
+record with both holds the producer for one more cycle so that the event
+fires twice.

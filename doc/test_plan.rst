@@ -14,7 +14,10 @@ and the sequencer also have testbenches of their own.
 Tests are listed with their seeds and builds in ``dv/tests/tests.txt``. A
 test that fails because a feature is not built yet, or because a target is
 missed, stays in the list and has a line in ``dv/tests/known_issues.txt``
-with its reason.
+with the failure it expects and its reason. The expected failure is the end
+of the test's FAIL line (``6 errors``, ``hung after``) and a fixed part of
+its first error message. A listed line that ends in any other way, passes,
+times out or stops on an assertion fails the run.
 
 The host model and every vault model draw from generators of their own,
 seeded from the test seed and a fixed stream number, and the cycle count is
@@ -78,14 +81,16 @@ These checks run in every top-level test.
        ENGINE_READ_TAGS and its range check
    * - ``mpim_engine_checker``
      - Bound to ``mpim_top``: every engine read and every accepted link
-       names a source sector that the oldest visible command owing it has
-       not yet read or linked, and every engine write a destination sector
-       not yet written. A record with OK or WRITE_ERROR follows the return
-       of every read or a link for each source sector, and the write and
-       acknowledgement of each destination sector, of its command. A
-       READ_ERROR record names the lowest erring sector, source A first, a
-       command with a read error ends with READ_ERROR or CANCELLED, and a
-       faulting or cancelled command has written nothing
+       names a source sector not yet read or linked by the oldest running
+       command owing it, or by the oldest command stopped in flight when no
+       running command owes it. Every engine write names a destination
+       sector of a running command not yet written. A command that never
+       ran owns no read or write. A record with OK or WRITE_ERROR follows
+       the return of every read or a link for each source sector, and the
+       write and acknowledgement of each destination sector, of its
+       command. A READ_ERROR record names the lowest erring sector, source
+       A first, a command with a read error ends with READ_ERROR or
+       CANCELLED, and a faulting or cancelled command has written nothing
 
 Main path
 ---------
@@ -111,6 +116,31 @@ Main path
        the reads finished ahead of an older read of another ID, the R beats
        interleaved across IDs and the most read bytes open at once
      - ``host_multi_id``
+   * - return ring laps
+     - 3,000 host reads of 1 to 8 beats on 12 to 20 IDs over four
+       consecutive sectors, up to 60 host accesses open, vault latency
+       uniform over 1 to 320 cycles, RREADY high in 70% of cycles, and a
+       write of 1 to 4 beats to one of the sectors after every 200 reads.
+       Every read is compared with the model. The testbench follows the
+       return ring of 256 granules from the ports, matching each host piece
+       on AR to the oldest accepted read that has a piece of that address
+       and length. A piece counts as reached when the granules offered after
+       it fill the rest of the ring before its last host beat leaves. The
+       test fails unless some piece is reached while the oldest read with
+       pieces still to issue has already issued one, and prints both counts
+     - ``host_return_laps``
+   * - error read between reads of one ID
+     - A COPY owes the upper half of a page while its first source sector
+       is held at the vault. Three reads of ID 0 follow: the whole page
+       (64 beats, which waits), a 1-beat read that is not 64-B aligned
+       (SLVERR, no pieces) and a 2-beat read of sector 0, which overlaps
+       nothing pending. Then 56 reads of 256 B on IDs 1 to 8 move the ring
+       head 224 granules on, so a 2-beat read issued ahead of the long one
+       would hold granules that the long read needs. None of the reads of
+       ID 0 may be answered while held. After the release every burst must
+       be answered within 6,000 cycles, in order per ID, with the model's
+       data
+     - ``host_error_read_order``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
      - ``copy``, ``fill``, ``partial``, ``zero_length``
@@ -132,6 +162,10 @@ Main path
        (including HALT_CLEAR and COUNTER_CLEAR) leaves IRQ_STATUS alone, a
        one clears exactly its bit, and ``irq_o`` follows IRQ_ENABLE
      - ``irq_status``
+   * - counters after reset
+     - Every counter reads 0 twenty cycles after reset, with no access or
+       command since
+     - ``counters_after_reset``
    * - long streams
      - More commands than queue entries, random lengths and opcodes, operands congruent modulo 8 KiB
      - ``stream``, ``random_mix``, ``aligned_8k``, ``copy_ring``
@@ -326,6 +360,17 @@ test lasts long enough to be seen at the ports.
        command must read its source early. After the release the page is
        read back, and the image and records must match the model
      - ``host_hold_pieces``
+   * - many waiting reads
+     - A 2 KiB COPY whose eight source sectors are all held at the vault,
+       at a vault latency of 2 to 6 cycles. Eight 1-beat reads of its
+       destination sectors on IDs 1 to 8 must wait. A 2-beat read of ID 100
+       of a sector that nothing touches, a 2-beat write and a descriptor
+       that overlap nothing follow. Within 1,500 cycles, while the hold is
+       on, the read, the write and the descriptor must be answered, the
+       later command must read its source, and none of the eight reads may
+       be answered. The added latency of the read of ID 100 is taken as in
+       ``target_host_latency`` and must be at most 4 cycles
+     - ``host_waiting_reads``
    * - lane-operation links
      - Groups of three or four commands on congruent operands, whose oldest
        command has one source read held at the vault for 1,000 cycles, so
@@ -431,6 +476,88 @@ test lasts long enough to be seen at the ports.
        record must name the sector that the model gives
      - ``read_error_order``
 
+Acceptance order, records and counters
+--------------------------------------
+
+A descriptor is ordered against APB writes, and counts for BUSY, from the
+cycle of its AW and W handshake. The acceptance tests race one FILL
+against one APB write. The lead of the write is swept so that it completes
+from at least three cycles before to at least ten cycles after the
+descriptor's acceptance. The sweep is then repeated with the descriptor
+held in the host port, behind a host write (ID 1) whose B the vault keeps
+for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
+there the write completes up to at least 30 cycles after the acceptance.
+The model applies the write and the descriptor in the order of their
+handshakes, with the descriptor first when both fall in one cycle, and
+gives the status from that order. HALT_CLEAR is written after every race,
+so that a wrong status does not carry into the next one. Each test prints
+the offsets it reached and fails when they do not span both sides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Case
+     - What the test does
+     - Test
+   * - HALT_CLEAR
+     - HALTED is set by an INVALID descriptor before each race. The FILL
+       is CANCELLED when it is accepted up to the cycle in which the clear
+       completes, and runs when accepted later
+     - ``accept_halt_clear``
+   * - context enable
+     - CTX_ENABLE bit 5 is set, and in a second sweep cleared, against a
+       FILL of context 5, which is CONTEXT_DISABLED exactly when accepted
+       with the bit clear
+     - ``accept_enable``
+   * - region table
+     - Regions 0 and 1 grant everything around a 16-sector window, and
+       region 2 grants the window by one CTRL write, or revokes it. The
+       FILL in the window gets REGION_FAULT when accepted without the grant
+     - ``accept_region``
+   * - BUSY and BUSY_CYCLES
+     - STATUS is polled while a FILL waits behind held write pieces and
+       while one is accepted alone. Every poll from the acceptance to the
+       B handshake of the record write must show BUSY. BUSY_CYCLES, cleared
+       before each round, must lie within two cycles of the span of busy
+       polls and of the span between the idle polls around them, and must
+       cover the cycles from the acceptance to that B handshake
+     - ``accept_busy``
+   * - record write errors
+     - The ring holds 32 records (RING_SIZE 5) and the vault answers every
+       write to ring sectors 1 and 3 with SLVERR or DECERR, under 100 short
+       FILLs and zero-length COPYs. WRITE_ERRORS must equal the model's
+       count, which adds one for every WRITE_ERROR record and one for every
+       record write that got an error, and IRQ_STATUS.WRITE_ERROR must be
+       set. Every record must still be counted by RING_PRODUCER
+     - ``record_write_errors``
+   * - FP flags of stopped commands
+     - An FMUL of 512 bytes of binary32 whose elements all overflow. In the
+       first case source A's second sector answers with an error held for
+       150 cycles, and in the second an older COPY's source read is held
+       with an error for 300 cycles. LANES_ACTIVE must show a computed
+       sector before the release, and the READ_ERROR and CANCELLED records
+       must carry no flags. A clean FMUL after the clear carries OF and NX.
+       Full build only
+     - ``record_fp_flags``
+   * - full ring held
+     - With RING_SIZE 0 and no consumer, one record is written and
+       acknowledged, and then a full queue of FILLs and zero-length COPYs
+       waits for 600 cycles with the bound checkers on. RING_PRODUCER must
+       stay at one
+     - ``ring_full_hold``
+   * - disabled commands among running ones
+     - CTX_ENABLE is 0x00FF and the ring holds one record, so that records
+       wait for the consumer. Twelve rounds interleave FILLs and COPYs of
+       disabled contexts with FILLs, COPYs and adds of enabled contexts on
+       the same and overlapping sectors
+     - ``ctx_disabled_overlap``
+   * - write after a cancelled command
+     - A COPY with a read error, a FILL of sector range S that it cancels,
+       HALT_CLEAR, and then a FILL or a COPY that writes S, with records
+       waiting for a ring of one record. Six rounds
+     - ``cancel_then_write``
+
 Random tests
 ------------
 
@@ -473,7 +600,8 @@ fails when the figure misses the limit of ``interface.rst``.
      - LANES_ACTIVE over the cycles from the first R beat of the first
        command's sector 0 of A or B, whichever is later, to the last engine
        W beat. That window contains the specified one, so the figure is
-       never above the specified one
+       never above the specified one. LANES_ACTIVE must equal the sectors
+       that the commands computed (1,536 for 24 adds of 16 KiB)
      - ``target_lanes``, with ``+ALIGNED`` for 8 KiB aligned operands
    * - vault data-beat slots
      - R and W beats over all ports divided by 32 times the cycles from the
@@ -807,14 +935,32 @@ some mutants, of testbench code scheduled with it). The baseline build
 fills the cache. These options apply to the mutant copies only, and ``make test``
 builds as before.
 
+A row can instead name an equivalence check, ``eqy:`` followed by the name
+of an eqy configuration in ``dv/mutants``. The mutated file of the copy is
+compared with the tree, and the row passes when every partition is proved
+equivalent. M20, the reset value of the valid flop of the next free tag in
+``mpim_vault_port_tags``, is checked this way on one vault port, where that
+module keeps both the host read tags and the host write tags. Its harness
+(``mpim_vault_port_reset_env``) starts the port in reset and keeps the host
+read valid low in the first cycle after reset, as ``mpim_host_read`` does,
+because that valid is gated by ``rhaz_valid_q``, which resets low. The two
+tag valid flops, the AR hold and room flops, the host AW valid flop and the
+harness signals are left unmatched, so that their reset values lie inside
+the partitions that use them, and ``abc pdr`` proves those partitions. Only
+flops and the harness ports are cut points, because a cut at the tags'
+own ports would free their hold input.
+
 Rows whose drawn text is gone from the RTL leave the table
 (``draw.py drop``), and rows of the same unit and kind are drawn in their
 place (``draw.py <unit> <count> <test> <files> --kind <kind>``). A row
 whose line moved to a file split from the drawn one keeps its text and
-names the new file.
+names the new file. A row whose logic moved under new names is placed on
+the line that now does its job, with the same fault (M20).
 
 A survivor without a killing test or a proof may be waived, two at most,
-each with its reason in ``dv/mutants/waived.tsv``. M12 is waived because its
+each with its reason in ``dv/mutants/waived.tsv``. Every other survivor
+fails ``make mutants``, including those listed with their reasons in
+``dv/mutants/known_survivors.tsv``. M12 is waived because its
 changed reset value is overwritten before it can matter. M21 is waived
 because the specification gives only the one-eighth floor of the host
 share and the mutant only delays a waiting host write's first beat of

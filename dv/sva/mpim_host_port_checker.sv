@@ -6,9 +6,9 @@ module mpim_host_port_checker
   parameter int unsigned WriteBursts = 16,
   parameter int unsigned ReadBursts = 128,
   parameter int unsigned QueueDepth = DefQueueDepth,
-  parameter int unsigned HoldEntries = 4,
   parameter int unsigned HoldPieces = 4,
-  localparam int unsigned WriteIdxW = $clog2(WriteBursts)
+  localparam int unsigned WriteIdxW = $clog2(WriteBursts),
+  localparam int unsigned ReadIdxW = $clog2(ReadBursts)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -34,6 +34,9 @@ module mpim_host_port_checker
 
   input logic host_seq_desc_valid_o,
   input logic seq_host_desc_ready_i,
+  input logic host_seq_desc_open_o,
+  input logic regs_host_desc_hold_i,
+  input logic desc_accept,
 
   input logic         [NumPorts-1:0] host_vp_ar_valid_o,
   input piece_req_t   [NumPorts-1:0] host_vp_ar_o,
@@ -64,12 +67,21 @@ module mpim_host_port_checker
   input logic [           WriteBursts-1:0]                  rhaz_wait_write_q,
   input logic                                               rhaz_fire,
   input logic                                               rhaz_to_hold,
+  input logic [              ReadIdxW-1:0]                  rhaz_burst_q,
+  input logic                                               hold_pick,
+  input logic [              ReadIdxW-1:0]                  hold_pick_idx,
   input logic                                               hold_release,
-  input logic [   $clog2(HoldEntries)-1:0]                  hold_release_idx,
-  input logic [           HoldEntries-1:0]                  hold_valid_q,
-  input logic [           HoldEntries-1:0]                  hold_ready_q,
-  input logic [           HoldEntries-1:0][ QueueDepth-1:0] hold_wait_dst_q,
-  input logic [           HoldEntries-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic                                               next_valid_q,
+  input logic [              ReadIdxW-1:0]                  next_burst_q,
+  input logic [            ReadBursts-1:0]                  hold_valid_q,
+  input logic [            ReadBursts-1:0]                  hold_ready_q,
+  input logic [            ReadBursts-1:0][ QueueDepth-1:0] hold_wait_dst_q,
+  input logic [            ReadBursts-1:0][WriteBursts-1:0] hold_wait_write_q,
+  input logic [            ReadBursts-1:0]                  read_issue_ready,
+  input logic                                               read_accept,
+  input logic                                               read_accept_pass,
+  input logic [              ReadIdxW-1:0]                  read_accept_burst,
+  input logic                                               read_issue_last,
   input logic                                               whaz_valid_q,
   input logic                                               whaz_blocked_q,
   input logic                                               whaz_fire,
@@ -103,6 +115,12 @@ module mpim_host_port_checker
   input logic [$clog2(ReturnGranules)-1:0]                  rbuf_launch_gran,
   input logic [    $clog2(ReadBursts)-1:0]                  rbuf_launch_burst,
   input logic                                               rbuf_launch_last,
+  input logic [$clog2(ReturnGranules)-1:0]                  rbuf_ring_head,
+  input logic [        ReturnGranules-1:0]                  rbuf_gran_owned,
+  input logic [        ReturnGranules-1:0][            1:0] rbuf_gran_count,
+  input logic [        ReturnGranules-1:0]                  rbuf_next_ready,
+  input logic                                               rbuf_park_early,
+  input logic                                               rbuf_issue_parked,
   input logic [            QueueDepth-1:0]                  cmd_dst_live,
   input logic [            QueueDepth-1:0]                  cmd_src_live,
   input logic [            ReadBursts-1:0]                  read_active,
@@ -127,6 +145,11 @@ module mpim_host_port_checker
       host_r_o
   ));
 
+  // descriptor acceptance and the apb write that holds it
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accept |-> !regs_host_desc_hold_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_seq_desc_valid_o |-> host_seq_desc_open_o);
+
   // nothing is offered or taken in reset, sampled mid-cycle
   assert property (@(negedge clk_i)
       !rst_ni |-> !host_aw_ready_o && !host_w_ready_o && !host_ar_ready_o && !host_b_valid_o &&
@@ -147,9 +170,10 @@ module mpim_host_port_checker
       ((rhaz_wait_write_q & write_active) == '0));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hold_release |-> hold_valid_q[hold_release_idx] &&
-      ((hold_wait_dst_q[hold_release_idx] & cmd_dst_live) == '0) &&
-      ((hold_wait_write_q[hold_release_idx] & write_active) == '0));
+      hold_pick |-> hold_valid_q[hold_pick_idx] &&
+      ((hold_wait_dst_q[hold_pick_idx] & cmd_dst_live) == '0) &&
+      ((hold_wait_write_q[hold_pick_idx] & write_active) == '0) &&
+      read_issue_ready[hold_pick_idx]);
 
   // a piece of a waiting write issues only on a clear compare of its own sector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -187,9 +211,20 @@ module mpim_host_port_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rhaz_to_hold |-> rhaz_blocked_q);
 
-  // a ready held read is released as soon as the issue stage is free
+  // a waiting read leaves the issue stage in the next cycle, into a hold entry of its own
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((hold_valid_q & hold_ready_q) != '0) && !rhaz_valid_q |-> hold_release);
+      rhaz_valid_q && rhaz_blocked_q |=> !rhaz_valid_q || (rhaz_burst_q != $past(rhaz_burst_q)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_to_hold |-> !hold_valid_q[rhaz_burst_q] &&
+      !(next_valid_q && (next_burst_q == rhaz_burst_q)));
+
+  // a ready held read moves up at once, and returns to issue as soon as the issue stage is free
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((hold_valid_q & hold_ready_q) != '0) && !next_valid_q |-> hold_pick);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid_q && !rhaz_valid_q |-> hold_release);
 
   // held status follows the hold state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -199,7 +234,9 @@ module mpim_host_port_checker
       (hold_valid_q == '0) && !(rhaz_valid_q && rhaz_blocked_q) &&
       !(whaz_valid_q && whaz_blocked_q) && !park_waiting |=> !host_regs_held_o);
 
-  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_valid_q == '1);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $countones(hold_valid_q) > 4);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rhaz_to_hold && (rhaz_wait_dst_q == '0) && (rhaz_wait_write_q == '0));
   cover property (@(posedge clk_i) disable iff (!rst_ni) whaz_valid_q && whaz_blocked_q);
   cover property (@(posedge clk_i) disable iff (!rst_ni) host_regs_hold_event_o);
 
@@ -441,6 +478,51 @@ module mpim_host_port_checker
     end
   end
 
+  // granule owners. A piece issues with its granules ending at the ring head, and a granule
+  // that holds vault beats or is marked as a burst's next one belongs to an issued piece.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_issue |-> GranW'(rbuf_ring_head - read_issue_gran) == GranW'(read_issue_count));
+
+  for (genvar granule = 0; granule < ReturnGranules; granule++) begin : g_owner
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (rbuf_gran_count[granule] != '0) || rbuf_next_ready[granule] |->
+        rbuf_gran_owned[granule]);
+  end
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rbuf_park_early);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rbuf_issue_parked);
+
+  // Reads of one id issue their pieces in acceptance order. A read answered with an error
+  // has no pieces and is left out.
+  logic [HostIdW-1:0] read_id_of[ReadBursts];
+  int unsigned read_unissued_id[NumIds][$];
+
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int id = 0; id < NumIds; id++) begin
+        read_unissued_id[id].delete();
+      end
+    end else begin
+      if (read_issue) begin
+        automatic logic [HostIdW-1:0] id = read_id_of[read_issue_burst];
+        assert ((read_unissued_id[id].size() != 0) &&
+                (read_unissued_id[id][0] == int'(read_issue_burst)))
+        else
+          $error("read burst %0d of id %0d issues before an older read of its id", read_issue_burst,
+                 id);
+        if (read_issue_last && (read_unissued_id[id].size() != 0)) begin
+          void'(read_unissued_id[id].pop_front());
+        end
+      end
+      if (read_accept && read_accept_pass) begin
+        read_id_of[read_accept_burst] = host_ar_i.id;
+        read_unissued_id[host_ar_i.id].push_back(int'(read_accept_burst));
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // r and b in acceptance order per id, bursts of different ids may interleave
   int unsigned read_len_id[NumIds][$];
   int unsigned read_beat_id[NumIds];
@@ -505,8 +587,7 @@ bind mpim_host_port mpim_host_port_checker #(
   .ReturnGranules(ReturnGranules),
   .WriteBursts(WriteBursts),
   .ReadBursts(ReadBursts),
-  .QueueDepth(QueueDepth),
-  .HoldEntries(HoldEntries)
+  .QueueDepth(QueueDepth)
 ) u_checker (
   .*,
   .racc_pop_pass(u_read.racc_pop_pass),
@@ -517,12 +598,21 @@ bind mpim_host_port mpim_host_port_checker #(
   .rhaz_wait_write_q(u_read.rhaz_wait_write_q),
   .rhaz_fire(u_read.rhaz_fire),
   .rhaz_to_hold(u_read.rhaz_to_hold),
+  .rhaz_burst_q(u_read.rhaz_burst_q),
+  .hold_pick(u_read.hold_pick),
+  .hold_pick_idx(u_read.hold_pick_idx),
   .hold_release(u_read.hold_release),
-  .hold_release_idx(u_read.hold_release_idx),
+  .next_valid_q(u_read.next_valid_q),
+  .next_burst_q(u_read.next_burst_q),
   .hold_valid_q(u_read.hold_valid_q),
   .hold_ready_q(u_read.hold_ready_q),
   .hold_wait_dst_q(u_read.hold_wait_dst_q),
   .hold_wait_write_q(u_read.hold_wait_write_q),
+  .read_issue_ready(u_read.issue_ready_i),
+  .read_accept(u_read.accept_o),
+  .read_accept_pass(u_read.accept_pass_o),
+  .read_accept_burst(u_read.burst_idx_i),
+  .read_issue_last(u_read.issue_last_o),
   .whaz_valid_q(u_write.whaz_valid_q),
   .whaz_blocked_q(u_write.whaz_blocked_q),
   .whaz_fire(u_write.whaz_fire),
@@ -555,5 +645,11 @@ bind mpim_host_port mpim_host_port_checker #(
   .rbuf_launch_err(u_rbuf.tgt_err_q),
   .rbuf_launch_gran(u_rbuf.tgt_gran_q),
   .rbuf_launch_burst(u_rbuf.tgt_burst_q),
-  .rbuf_launch_last(u_rbuf.tgt_left_q == '0)
+  .rbuf_launch_last(u_rbuf.tgt_left_q == '0),
+  .rbuf_ring_head(u_rbuf.ring_head_q),
+  .rbuf_gran_owned(u_rbuf.gran_owned_q),
+  .rbuf_gran_count(u_rbuf.gran_count_q),
+  .rbuf_next_ready(u_rbuf.next_ready_q),
+  .rbuf_park_early(u_rbuf.park_early),
+  .rbuf_issue_parked(u_rbuf.issue_i && u_rbuf.burst_parked_early_q[u_rbuf.issue_burst_i])
 );

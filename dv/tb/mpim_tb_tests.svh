@@ -756,6 +756,7 @@ endtask
 `include "mpim_tb_tests_regs.svh"
 `include "mpim_tb_tests_hold.svh"
 `include "mpim_tb_tests_host.svh"
+`include "mpim_tb_tests_mutants.svh"
 
 // one process per test, which keeps each coroutine small enough to compile quickly
 bit test_started;
@@ -835,6 +836,12 @@ bit test_found;
 `MPIM_TB_TEST(target_host_share_ports)
 `MPIM_TB_TEST(host_hold_pieces)
 `MPIM_TB_TEST(host_multi_id)
+`MPIM_TB_TEST(counters_after_reset)
+
+`include "mpim_tb_tests_hostread.svh"
+`MPIM_TB_TEST(host_return_laps)
+`MPIM_TB_TEST(host_error_read_order)
+`MPIM_TB_TEST(host_waiting_reads)
 
 task automatic run_test();
   string reason;
@@ -851,3 +858,15 @@ endtask
 `include "mpim_tb_tests_link.svh"
 `include "mpim_tb_tests_lanelink.svh"
 `include "mpim_tb_tests_xlink.svh"
+
+`include "mpim_tb_tests_accept.svh"
+`include "mpim_tb_tests_records.svh"
+`MPIM_TB_TEST(accept_halt_clear)
+`MPIM_TB_TEST(accept_enable)
+`MPIM_TB_TEST(accept_region)
+`MPIM_TB_TEST(accept_busy)
+`MPIM_TB_TEST(record_write_errors)
+`MPIM_TB_TEST(record_fp_flags)
+`MPIM_TB_TEST(ring_full_hold)
+`MPIM_TB_TEST(ctx_disabled_overlap)
+`MPIM_TB_TEST(cancel_then_write)

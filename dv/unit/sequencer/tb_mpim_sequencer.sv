@@ -74,6 +74,7 @@ module tb_mpim_sequencer;
   logic [31:0] ring_producer;
   logic halted;
   logic busy;
+  logic unchecked;
   logic [CmdPtrW-1:0] free_entries;
   logic ring_wait;
   logic record_posted;
@@ -114,6 +115,7 @@ module tb_mpim_sequencer;
       .host_seq_desc_valid_i(desc_valid),
       .host_seq_desc_i(desc),
       .seq_host_desc_ready_o(desc_ready),
+      .host_seq_desc_open_i(1'b0),
       .regs_seq_regions_i(regions),
       .regs_seq_ctx_enable_i(ctx_enable),
       .regs_seq_ring_base_i(ring_base),
@@ -123,6 +125,7 @@ module tb_mpim_sequencer;
       .seq_regs_ring_producer_o(ring_producer),
       .seq_regs_halted_o(halted),
       .seq_regs_busy_o(busy),
+      .seq_regs_unchecked_o(unchecked),
       .seq_regs_free_entries_o(free_entries),
       .seq_regs_ring_wait_o(ring_wait),
       .seq_regs_record_posted_o(record_posted),
@@ -512,6 +515,7 @@ module tb_mpim_sequencer;
     int tag;
     int seq;
     int due;
+    bit err;
   } ack_t;
   ack_t acks[$];
 
@@ -832,7 +836,7 @@ module tb_mpim_sequencer;
     check(CheckFree, int'(free_entries) == QueueDepth - (pushed - fired), $sformatf(
           "free %0d, expected %0d", free_entries, QueueDepth - (pushed - fired)));
     check(CheckFree, desc_ready == (free_entries != 0), "ready against free entries");
-    check(CheckFree, busy == (pushed != fired), "busy");
+    check(CheckFree, busy == ((pushed != fired) || (count_posted != fired)), "busy");
 
     // release frontier safety
     release_dist = ptr_dist(head_now, int'(release_ptr));
@@ -936,6 +940,8 @@ module tb_mpim_sequencer;
     if ((rec_valid & ready_next) != 0) begin
       record_t r;
       command_t c;
+      fp_flags_t flags_expected;
+      bit record_err;
       int e;
       int slot;
       logic [AddrW-1:0] addr;
@@ -958,8 +964,10 @@ module tb_mpim_sequencer;
             c.fault_operand.name(),
             c.fault_addr
             ));
-      check(CheckRecord, r.flags == (is_fp_op(c.desc.opcode) ? c.flags : 4'h0), $sformatf(
-            "seq %0d flags %h, expected %h", fired, r.flags, c.flags));
+      flags_expected = (is_fp_op(c.desc.opcode) && c.status inside {StatusOk, StatusWriteError})
+                     ? c.flags : 4'h0;
+      check(CheckRecord, r.flags == flags_expected, $sformatf(
+            "seq %0d flags %h, expected %h", fired, r.flags, flags_expected));
       check(CheckRecord,
             r.reserved_255_128 == '0 && r.reserved_127_104 == '0 && r.reserved_63_62 == '0,
             "reserved record bits");
@@ -1002,8 +1010,10 @@ module tb_mpim_sequencer;
       if (c.status[3]) expect_faults++;
       if (c.status == StatusCancelled) expect_cancelled++;
       if (c.status == StatusWriteError) expect_write_errors++;
+      record_err = chance(knob_write_err_pct);
+      if (record_err) expect_write_errors++;
       acks.push_back('{port: int'($clog2(rec_valid)), tag: int'(rec.tag), seq: fired,
-                     due: cycle + rand_range(1, knob_ack_delay)});
+                     due: cycle + rand_range(1, knob_ack_delay), err: record_err});
       entry_new[e] = 1'b0;
       outstanding++;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
@@ -1017,6 +1027,7 @@ module tb_mpim_sequencer;
       if (acks[i].due <= cycle && !rec_done_valid[acks[i].port]) begin
         rec_done_valid[acks[i].port] = 1'b1;
         rec_done[acks[i].port].tag = record_tag_t'(acks[i].tag);
+        rec_done[acks[i].port].err = acks[i].err;
         acked[acks[i].seq] = 1'b1;
         outstanding--;
         acks.delete(i);

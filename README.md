@@ -40,10 +40,12 @@ What the current RTL does, as exercised by the tests listed below:
   buffer streams through it, with read bursts of different IDs
   interleaved on R and the oldest read of an ID cutting through.
 - Hazard filter: every host access is checked against every earlier
-  command's ranges and every earlier host access in flight. Reads that must
-  wait go to a four-entry hold table, and the sector pieces of a write that
-  must wait go with their data to a four-entry write hold, so later
-  accesses that overlap nothing pass them. A command that meets an earlier host access
+  command's ranges and every earlier host access in flight. A read that
+  must wait moves to its own hold entry (one per read burst the port can
+  accept), and the sector pieces of a write that must wait go with their
+  data to a four-entry write hold, so later accesses that overlap nothing
+  pass them. Reads of one ID issue in acceptance order, past reads
+  answered with an error. A command that meets an earlier host access
   waits for it through a per-entry host wait.
 - Commands: COPY, FILL and the integer operations ADD, SUB, MIN, MAX, AND,
   OR, XOR, SLL, SRL, SRA and CMPSEL on I32, U32, I64 and U64 with vector or
@@ -65,7 +67,10 @@ What the current RTL does, as exercised by the tests listed below:
 - Accept-time checks: INVALID, UNSUPPORTED (floating point in the
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
-  SLVERR refusal when the 32-entry queue is full.
+  SLVERR refusal when the 32-entry queue is full. A descriptor is ordered
+  against HALT_CLEAR, CTX_ENABLE and region-table writes, and counts for
+  STATUS.BUSY, from the host port's acceptance: such an APB write is held
+  with PREADY low until the descriptors accepted before it are checked.
 - Precise faults: READ_ERROR names the failing sector of lowest offset,
   source A when both fail at that offset.
   Slots of a command cancelled or faulted in flight are flushed once its
@@ -101,7 +106,7 @@ reads memory. See the known issues.
 | `make test-full` | the same with every seed of the unit testbenches and every line of the test list, the full-size tests and target measurements included |
 | `make test-top` | every line of the test list only |
 | `make test-quick` | the four-port tests only |
-| `make mutants` | the rows of the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) |
+| `make mutants` | the rows of the mutant table `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies); fails on every survivor that is not waived |
 | `make coverage` | the four-port tests with line, branch and cover-point coverage, then `make coverage-report` |
 | `make coverage-report` | line and branch coverage per build and merged, from the last run of the four-port builds; fails below 90% or on a `cp_` cover point that no test hit |
 | `make model` | the two Murphi models on two threads each (`MURPHI_THREADS`), outside CI; the pipeline model's default run is cut to fit five minutes (`doc/interface.rst` says what it leaves out) |
@@ -113,8 +118,14 @@ reads memory. See the known issues.
 The top-level testbench builds at the shipped size (`full`, `intmove`) and
 at four ports and four commands (`full4`, `intmove4`), named in the third
 column of `dv/tests/tests.txt`. The fourth column puts each test in the
-`ci` tier or only in `full`. Test failures listed in
-`dv/tests/known_issues.txt` are reported but do not fail `make test`.
+`ci` tier or only in `full`. A line listed in `dv/tests/known_issues.txt`
+does not fail the run when its FAIL line ends as the entry expects (for
+example `8 errors` or `hung after`) and its first error contains the
+entry's text. Any other outcome of a listed line fails, a pass included,
+and so does an entry marked `?`, whose failure was never recorded on this
+RTL (the full-size lines of `reset_traffic`, `target_host_latency`,
+`host_latency_phases`, `cross_bank_link`, `link_flush` and
+`reserve_links`).
 
 CI runs `.ci/run` in a fresh clone with an empty home folder. Lint, elab
 and formal run beside `make test` followed by `make coverage-report`. With
@@ -152,37 +163,38 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
 | Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 24 chosen lines on the RTL that lands: 16 pass (`target_lanes` 1 and 2, `target_copy`, `target_host_share` 1 and 2, `target_host_share_ports` 1 and 2, `passthrough`, `lane_clash`, `shared_source`, `forward_hold`, `random_chain` 1 and 2, `host_multi_id` on both builds, `host_long_read`) and 8 fail, all listed (`host_latency_phases`, `target_host_latency`, `wgap`, `reset_traffic` 1 to 4, and the round of `lane_link` whose producer lies in another bank). The other lines of the full tier were not run on this RTL | `make test-full` |
+| Full-size tests | 12 chosen lines on the RTL that lands: 11 pass (`target_lanes` 2, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1 fails (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 30 rows of deliberate test bugs: 24 killed, M12 and M21 waived with their reasons, M43, M44, M45 and M46 survive their tests (known survivors, with reasons in `dv/mutants/known_survivors.tsv`); M17 and M20 left the table when the granule return buffer removed their lines, and M45 and M46 were drawn in their place | `make mutants` |
+| Mutants | 31 rows of deliberate test bugs. 24 were killed in the last run of the whole table, and in runs of their rows alone on the landed RTL M43, M44, M45 and M46 were killed (`shared_source`, `counters_after_reset`, `host_multi_id` and `lane_clash`) and M20 was proved equivalent by eqy. M12 and M21 are waived with their reasons, and no other row survives. M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
 | CI time | eight cores, shared: lint 3,049 s, elab 2,141 s, formal 371 s, tests 4,038 s, mutants 4,297 s beside them; passed in 4,297 s with 11,271 s of processor time. Two cores (`taskset -c 0,1`, on the RTL before the merge of this round's work, at load average 13 to 31 with 23 to 33 GB of swap in use): passed in 10,370 s with 10,535 s of processor time (lint 710 s, elab 389 s, formal 479 s, tests 5,126 s, mutants 3,827 s of processor time), over the one-hour aim even on processor time alone | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests at full size (`make test-full` lines) on the RTL that
-lands (the merge of the forwarding, host-port and W-gap work), except
-where a row says otherwise. Each missed target is in the known issues.
+lands, except where a row says otherwise. LANES_ACTIVE counts one cycle
+per sector that enters the lanes. Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 95.4% (83.0% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 94.3% (81.4% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 89.5% (1,536 sectors in a window of 1,716 cycles, 77.8% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
+| The same with 8 KiB aligned operands | 93.4% (1,536 sectors in 1,643 cycles, 80.7% to the last record) | at least 90% | `target_lanes` seed 2 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record) | at least 85% | `target_copy` |
-| Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) | at most 4 | `host_latency_phases` |
-| Added latency of a host read with no hazard, under engine load | up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`); up to 9 in `target_host_latency`; up to 62 at four ports, where the load is heavier per port (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
-| Added latency of a host read with no hazard, behind reads of other IDs | up to 7 cycles, mean 4.0 | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) at full size, on the RTL before the per-burst read hold; 3 at four ports | at most 4 | `host_latency_phases` |
+| Added latency of a host read with no hazard, behind eight reads that wait for a command | 3 cycles, at full size and at four ports | at most 4 | `host_waiting_reads` |
+| Added latency of a host read with no hazard, under engine load | at full size, on the RTL before the per-burst read hold and the granule owners: up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`), up to 9 in `target_host_latency`; at four ports, where the load is heavier per port, up to 62, mean 9.12 (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
+| Added latency of a host read with no hazard, behind reads of other IDs | 3 cycles at four ports; up to 7, mean 4.0, at full size on the RTL before the per-burst read hold | at most 4 | `host_latency_phases` |
 | Host share of a port's data beats, 64-B accesses over eight ports | 16.9% | at least 12.5% | `target_host_share` seed 1 |
 | Host share of a port's data beats, 256-B accesses over eight ports | 19.7% | at least 12.5% | `target_host_share` seed 2 |
-| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3% | at least 12.5% | `target_host_share_ports` |
+| Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3%, on the RTL before this round's host changes | at least 12.5% | `target_host_share_ports` |
 | Pass-through read bandwidth, 64-B and 256-B reads, latency 100 to 250 | 33.4 and 37.0 B per cycle | none specified | `passthrough` |
 | W beat slots lost between due sectors, zero-latency copy stream | 3 on vault 18 | 0 | `wgap` |
 | W beat slots lost between due sectors, zero-latency stream of 2 KiB copies at four ports | 32, on the RTL before the merge of the forwarding and host-port work | 0 | `wgap` on `full4` with `+WGAP_BYTES=2048` |
-| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0% | none specified | `lane_clash` |
-| Lanes active, E = D × D with both sources linked to one producer slot | 57.1% (256 of 1,536 source sectors read from the vault) | none specified | `shared_source` |
+| Lanes active, lane commands whose bases clash on banks at every boundary | 92.0%, counted while LANES_ACTIVE counted every cycle in which a lane slice held a sector | none specified | `lane_clash` |
+| Lanes active, E = D × D with both sources linked to one producer slot | 57.1% (256 of 1,536 source sectors read from the vault), counted as `lane_clash` was | none specified | `shared_source` |
 
 Synthesis and timing at the slow corner, 1739 ps, unit by unit, as
 described in `doc/synthesis.rst`. A unit built from parts takes the parts'
@@ -247,16 +259,13 @@ tests are also listed in `dv/tests/known_issues.txt`.
   for the oldest command still allocating, which the reserve would allow.
   The pipeline model finds no deadlock with this cap at a queue of three;
   larger sizes are not model-checked.
-- The return buffer in 64-B granules (AR6) is built. Its first version
-  returned R beats of one ID out of order with wrong data under 256-B host
-  reads, because a burst parked in the same cycle as the first piece of
-  another burst kept a stale burst index on its granule, and a later pick
-  of that granule sent it for the wrong burst. The host port checker now
-  follows the granules of every burst and compares each host R beat with
-  the vault beats written to its granule, and `host_multi_id` (many IDs,
-  reads of 64 B to 16 KiB under engine load) caught the first version at
-  four ports on every seed tried. Both pass on the landed RTL, at four
-  ports and at full size.
+- The lanes target is missed with random operand placement. Since
+  LANES_ACTIVE counts one cycle per sector entering the lanes, 24 queued
+  16 KiB F32 adds at vault latency 100 to 250 keep the lanes active in
+  89.5% of the window (`target_lanes` seed 1, listed) and in 93.4% with
+  8 KiB aligned operands (seed 2). The earlier counter, which counted
+  every cycle in which any lane slice held a sector, gave 95.4% and 94.3%
+  on the same streams. The gaps have not been traced to their source.
 - Thirty-two reads outstanding on every port at once, a corner case of the
   requirements, are reached at four ports but not at full size.
   `reset_traffic` sets ENGINE_READ_TAGS to 32, tops every port up with
@@ -300,7 +309,8 @@ tests are also listed in `dv/tests/known_issues.txt`.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
 - The host port misses timing with the granule return buffer
-  (`make synth-mpim_host_port`, 537,080 cells, -174.2 ps, total negative
+  (`make synth-mpim_host_port` on the RTL before the granule owner record
+  and the per-burst read hold, 537,080 cells, -174.2 ps, total negative
   slack -61,138 ps). The worst paths run from the return buffer's target
   granule to the target's remaining beat count and address (26 logic
   levels), and from the vault ports' AR readies into the granule busy bits
@@ -343,16 +353,20 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - The slot flush of a stopped command waits until none of its writeback
   reads waits for a grant. This is argued, not proved: the sequencer's
   formal harness ties the writeback's busy mask to zero.
+- An APB write to CONTROL with HALT_CLEAR set, to CTX_ENABLE or to the
+  region table is held with PREADY low until every descriptor accepted
+  before it has passed the accept-time checks, and the host port takes no
+  descriptor meanwhile. Behind held host write pieces the hold lasted up
+  to 407 cycles in `accept_halt_clear`. The bound of eight wait states
+  that `doc/interface.rst` gives when no host write is ahead comes from
+  reading the RTL and is not measured by a test.
 - A waiting host write with more than four pieces that must wait, counted
   over all waiting writes, holds the writes and descriptors behind it
   until a held piece issues. Later host accesses compare against the whole
   range of a waiting write. `host_hold_pieces` does not reach the bound of
   four on purpose.
-- A HALT_CLEAR is ordered against descriptors at the sequencer's handoff, a
-  few cycles after the host port accepts the descriptor, not at the host
-  port's acceptance.
-- `mpim_top.sv` (630 lines, most of them declarations and port lists) and
-  `mpim_host_rbuf.sv` (614 lines) are past the 600-line guide.
+- `mpim_top.sv` (642 lines, most of them declarations and port lists) and
+  `mpim_host_rbuf.sv` (672 lines) are past the 600-line guide.
 - CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
   RTL before this round's merge, `.ci/run` passed in 10,370 s with 10,535 s
   of processor time, so even with both cores busy throughout it needs
@@ -377,17 +391,6 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (780 to 2,400 engine beats per port over the seeds tried), because the
   pacing of its copy stream counts queued host writes as possible
   descriptors.
-- Mutants M43 and M44, drawn for the lanes' issue stage, survive
-  and are listed in `dv/mutants/known_survivors.tsv`. M43 only adds
-  bubbles (the B bank is also checked for scalar B and shared sources), and
-  no test bounds the lane-active figure of such streams. M44 makes
-  LANES_OPERAND_WAIT count one cycle too many after reset, and no test
-  reads that counter against an expected value after reset.
-- Mutants M45 (a host read hold entry) and M46 (the vault port's engine R
-  skid) survive their drawn tests, `host_disjoint` and `host_write_share`,
-  which probably never hold a read or fill that skid. They are listed in
-  `dv/mutants/known_survivors.tsv`. The tests that would reach them were
-  not run against them.
 - M21 is waived because the specification gives only the one-eighth
   floor of the host share; a saturated port with 64-B host writes, where
   a test might tell it apart, has not been measured for either design.
