@@ -84,18 +84,16 @@ and tap cells.
 Unit                Parameters Cells   Area   DRC   WC setup WC hold  BC setup BC hold  Flow time, memory
                                        (um2)
 =================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
-``mpim_vault_port`` default    16,824  2,284  0     +201.9   +31.9    +474.7   +29.5    148 min, 4.4 GB
+``mpim_vault_port`` default    25,591  3,014  0     +67.6    +68.9    +409.1   +3.2     29 min, 6.7 GB
 =================== ========== ======= ====== ===== ======== ======== ======== ======== ===================
 
 The vault port run passes every check of ``syn/pnr_check.sh``, with every
-net routed. Its hold figures were signed off under the earlier minimum
-delays, which credited a partner latency of 104 ps on inputs and outputs
-and no hold uncertainty. It was made on the vault port before its split into
-``mpim_vault_port_ar`` and ``mpim_vault_port_tags`` and before the reset
-flops of its readies and valids, so it is not a run of the RTL that
-lands, and the detailed router took most of its time on a machine shared
-with other jobs (load average 20 to 30 on eight cores). Clock-tree
-synthesis added 224 hold buffers.
+net routed, on the RTL that lands and the present SDC. Its clock tree has
+an insertion delay of 88 to 106 ps at BC, and the repair after clock-tree
+synthesis inserted 6,794 hold buffers. A run with the earlier partner
+latencies (70 ps early, 120 ps late) and no hold margin ended with a BC
+hold slack of -1.9 ps, and one with the present latencies and a margin of
+10 ps with -12.8 ps, both on the vault port's outputs.
 
 The first run of ``mpim_regs`` stopped at pin placement (5,545 pins
 against 4,452 places at 45% utilization). It has not been run again at

@@ -172,6 +172,7 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | CI time | eight cores, shared: lint 3,049 s, elab 2,141 s, formal 371 s, tests 4,038 s, mutants 4,297 s beside them; passed in 4,297 s with 11,271 s of processor time. Two cores (`taskset -c 0,1`, on the RTL before the merge of this round's work, at load average 13 to 31 with 23 to 33 GB of swap in use): passed in 10,370 s with 10,535 s of processor time (lint 710 s, elab 389 s, formal 479 s, tests 5,126 s, mutants 3,827 s of processor time), over the one-hour aim even on processor time alone | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
+| Layout of one vault port | 25,591 cells, 3,014 um2, no router DRC violation, every net routed; worst slack WC setup +67.6 ps, WC hold +68.9 ps, BC setup +409.1 ps, BC hold +3.2 ps (29 min, 6.7 GB on four threads) | `make pnr UNIT=mpim_vault_port` |
 
 The four performance targets of `doc/interface.rst` were measured by the
 top-level tests at full size (`make test-full` lines) on the RTL that
@@ -330,13 +331,12 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - In the four-port builds a command meets its own bank every four sectors,
   so the lanes' issue stage inserts a bubble about every fourth sector.
   This does not happen at full size.
-- Only one layout has completed. `make pnr UNIT=mpim_vault_port` passes
-  every check (`doc/layout.rst`), but its hold figures were signed off
-  under the earlier minimum delays of `syn/mpim.sdc` (a partner latency of
-  104 ps on inputs and outputs, no hold uncertainty), and it was run on the
-  vault port before its split and its reset flops, so no layout of the landed RTL exists.
-  A run of the vault port under the present SDC was killed for lack of
-  memory in detailed routing while other builds shared the machine.
+- Only one unit has been laid out. `make pnr UNIT=mpim_vault_port` passes
+  every check on the RTL that lands under the present `syn/mpim.sdc`
+  (`doc/layout.rst`). The SDC's partner latencies are set for BC, so at WC
+  the minimum output delay credits a partner latency of 132 ps where the
+  vault port's own tree has 157 to 184 ps (rising edge), and output hold at WC is
+  checked against a partner clock earlier than a balanced tree would give.
   `mpim_regs` stopped at pin placement at the default utilization and was
   not run again at the lower one now in `syn/config.mk`, a run of
   `mpim_lanes_fma` was stopped in detailed routing, and every other unit
