@@ -534,3 +534,26 @@ have not been through a review of their own.
      - high (hang)
      - A read is linked for issue order to the youngest older read of its ID that has pieces, so a read without pieces never stands in for the reads ahead of it. Response order keeps its link over every read.
      - ``host_error_read_order``, and the host port checker (pieces of one ID issue in acceptance order).
+
+Descriptor ordering at acceptance
+---------------------------------
+
+The accept-time checks read HALTED, CTX_ENABLE and the region table when a
+descriptor reaches the sequencer, which can be long after the host port
+accepted it. The change below moves the ordering point to the acceptance.
+It has not been through a review of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 35 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DO1
+     - A FILL accepted while six host writes wait behind a write whose B the vault holds, then a CONTROL write with HALT_CLEAR set after an INVALID descriptor. The FILL reached the sequencer after the clear and ran, where the arrival order makes it CANCELLED. An enable or region write a few cycles after a descriptor's acceptance changed its status in the same way, and STATUS read BUSY clear while the descriptor waited in the host port.
+     - high
+     - A write to CONTROL with HALT_CLEAR set, to CTX_ENABLE or to the region table holds PREADY low until every descriptor accepted up to its setup phase has passed the accept-time checks, and the host port accepts no descriptor meanwhile. BUSY counts a descriptor from its acceptance and a command until RING_PRODUCER has counted its record.
+     - ``accept_halt_clear``, ``accept_enable``, ``accept_region``, ``accept_busy``, and the top, sequencer and host port checkers (no such write completes before the descriptors ahead of it are checked, no clear meets the accept pipeline, no descriptor is taken during the hold).
