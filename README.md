@@ -163,7 +163,7 @@ changes, on eight cores shared with other jobs (load average 7 to 39).
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
 | CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
 | Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 12 chosen lines on the RTL that lands: 11 pass (`target_lanes` 2, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1 fails (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
+| Full-size tests | 15 chosen lines on the RTL that lands: 12 pass (`target_lanes` 2 and 5, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1, 3 and 4 fail (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
@@ -181,8 +181,8 @@ per sector that enters the lanes. Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
-| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 89.5% (1,536 sectors in a window of 1,716 cycles, 77.8% to the last record); the test carries no host traffic | at least 90% | `target_lanes` seed 1 |
-| The same with 8 KiB aligned operands | 93.4% (1,536 sectors in 1,643 cycles, 80.7% to the last record) | at least 90% | `target_lanes` seed 2 |
+| Lanes active, 24 queued 16 KiB F32 adds, latency 100 to 250 | 89.5%, 81.5% and 84.2% over three random operand placements (1,536 sectors in windows of 1,716, 1,883 and 1,824 cycles; 77.8% to the last record for seed 1); the test carries no host traffic | at least 90% | `target_lanes` seeds 1, 3 and 4 |
+| The same with 8 KiB aligned operands | 93.4% and 93.3% (1,536 sectors in 1,643 and 1,645 cycles) | at least 90% | `target_lanes` seeds 2 and 5 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record) | at least 85% | `target_copy` |
 | Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) at full size, on the RTL before the per-burst read hold; 3 at four ports | at most 4 | `host_latency_phases` |
 | Added latency of a host read with no hazard, behind eight reads that wait for a command | 3 cycles, at full size and at four ports | at most 4 | `host_waiting_reads` |
@@ -263,8 +263,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
 - The lanes target is missed with random operand placement. Since
   LANES_ACTIVE counts one cycle per sector entering the lanes, 24 queued
   16 KiB F32 adds at vault latency 100 to 250 keep the lanes active in
-  89.5% of the window (`target_lanes` seed 1, listed) and in 93.4% with
-  8 KiB aligned operands (seed 2). The earlier counter, which counted
+  89.5%, 81.5% and 84.2% of the window over three random operand
+  placements (`target_lanes` seeds 1, 3 and 4, listed) and in 93.4% and
+  93.3% with 8 KiB aligned operands (seeds 2 and 5). The earlier counter, which counted
   every cycle in which any lane slice held a sector, gave 95.4% and 94.3%
   on the same streams. The gaps have not been traced to their source.
 - Thirty-two reads outstanding on every port at once, a corner case of the
