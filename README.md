@@ -153,23 +153,24 @@ and the tests in `doc/test_plan.rst`.
 
 The figures below were measured on the RTL that lands, except where a row
 says otherwise. The CI figures come from one run of `.ci/run` on a fresh
-clone of the landed RTL before its last documentation and known-issue
-changes, on eight cores shared with other jobs (load average 7 to 39).
+clone of the landed RTL before its last documentation, known-issue and
+mutant-table changes, on eight cores shared with a layout and a synthesis
+run.
 
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the 68 four-port lines of the ci tier: 59 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines of the ci tier: 82 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
 | Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | 15 chosen lines on the RTL that lands: 12 pass (`target_lanes` 2 and 5, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1, 3 and 4 fail (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 31 rows of deliberate test bugs. 24 were killed in the last run of the whole table, and in runs of their rows alone on the landed RTL M43, M44, M45 and M46 were killed (`shared_source`, `counters_after_reset`, `host_multi_id` and `lane_clash`) and M20 was proved equivalent by eqy. M12 and M21 are waived with their reasons, and no other row survives. M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
-| CI time | eight cores, shared: lint 3,049 s, elab 2,141 s, formal 371 s, tests 4,038 s, mutants 4,297 s beside them; passed in 4,297 s with 11,271 s of processor time. Two cores (`taskset -c 0,1`, on the RTL before the merge of this round's work, at load average 13 to 31 with 23 to 33 GB of swap in use): passed in 10,370 s with 10,535 s of processor time (lint 710 s, elab 389 s, formal 479 s, tests 5,126 s, mutants 3,827 s of processor time), over the one-hour aim even on processor time alone | `.ci/run` |
+| Mutants | 31 rows of deliberate test bugs. In the CI run of the whole table 27 were killed (M43 by `shared_source`, M44 by `counters_after_reset`, M46 by `lane_clash` among them), M20 was proved equivalent by eqy, and M12 and M21 are waived with their reasons. M45's line had moved with the per-burst read hold, so that run failed on it; the row now names the line that places a waiting read in its hold entry, with the same fault, and a run of the row alone killed it (`host_multi_id`). M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
+| CI time | eight cores, shared with a layout and a synthesis run: lint 436 s, elab 279 s, formal 166 s, tests 1,128 s, mutants 1,317 s beside them; 1,317 s in all with 8,035 s of processor time. Two cores (`taskset -c 0,1`, on an RTL two rounds older, at load average 13 to 31 with swap in use): 10,370 s with 10,535 s of processor time, over the one-hour aim even on processor time alone. The two-core time of the landed RTL is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 | Layout of one vault port | 25,591 cells, 3,014 um2, no router DRC violation, every net routed; worst slack WC setup +67.6 ps, WC hold +68.9 ps, BC setup +409.1 ps, BC hold +3.2 ps (29 min, 6.7 GB on four threads) | `make pnr UNIT=mpim_vault_port` |
@@ -377,8 +378,8 @@ tests are also listed in `dv/tests/known_issues.txt`.
   are the long poles. Elab now reads the modules instanced once per port
   once per parameter set (full-size block 54 to 84 s of user time, from
   307 s), and the mutant rows of unit testbenches build with the compiler
-  cache (6 to 48 s, from 255 to 300 s). On eight shared cores the last run
-  took more than an hour.
+  cache (6 to 48 s, from 255 to 300 s). On eight shared cores the run of
+  the landed RTL took 22 minutes.
 - Elab did not flag a variable left undriven by a deleted `assign` in a
   probe of the new elab script. Whether the earlier flow flagged it was
   not checked.
