@@ -52,8 +52,9 @@ Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
 ``mpim_vault_port``     16,515    +319.4   vault R ID to the host port's piece
 (one of 32)                                (input to output)
-``mpim_host_port``      537,080   -174.2   the return buffer's target granule
-                                           to its beat count and address
+``mpim_host_port``      585,746   -302.6   the return buffer's target burst
+                                           through the granule owner compare
+                                           to the next target granule
 ``mpim_regs``           38,216    +548.3   APB address into the region table
 ``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
                                            release pointer, before the writeback

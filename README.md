@@ -204,7 +204,7 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 537,080 | -174.2 | the return buffer's target granule to its beat count and address (26 logic levels, register to register); the vault ports' AR readies into the granule busy bits miss by 68.7 ps (input to register) | `make synth-mpim_host_port` |
+| `mpim_host_port` | 585,746 | -302.6 | the return buffer's target burst through the granule owner compare to the target's next granule, beat count and address (26 logic levels, register to register); a descriptor's AW into the descriptor-open output misses by 22.4 ps (input to output) | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
@@ -311,14 +311,17 @@ tests are also listed in `dv/tests/known_issues.txt`.
   slots, all still behind the sector's own reads, so it was not kept.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
-- The host port misses timing with the granule return buffer
-  (`make synth-mpim_host_port` on the RTL before the granule owner record
-  and the per-burst read hold, 537,080 cells, -174.2 ps, total negative
-  slack -61,138 ps). The worst paths run from the return buffer's target
-  granule to the target's remaining beat count and address (26 logic
-  levels), and from the vault ports' AR readies into the granule busy bits
-  (-68.7 ps, input to register). Both need a pipeline stage that has not
-  been designed.
+- The host port misses timing (`make synth-mpim_host_port` on the RTL
+  that lands, 585,746 cells, -302.6 ps, total negative slack -158,171 ps,
+  against -174.2 ps before the granule owner record and the per-burst read
+  hold). The worst paths run from the return buffer's target burst through
+  the compare of every granule's owner with it to the target's next
+  granule, remaining beat count and address (26 to 28 logic levels). The
+  owner compare was meant to stay off that path but sits on it. Host AW
+  into the write accept stage misses by 156.1 ps (input to register), and
+  host AW into the new descriptor-open output by 22.4 ps (input to output).
+  These need a pipeline stage in the return target and a registered
+  descriptor-open signal, which have not been designed.
 - Synthesis is incomplete. The whole operand buffer, the lanes, the
   fetch, the writeback and the sequencer have not been synthesized on the
   RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
