@@ -697,8 +697,9 @@ granule from being chosen. A burst that gives up the target before its
 next granule is its own is marked ready when the piece that takes that
 granule issues.
 The owner is compared with the target burst at every granule before the
-target granule selects the count, which keeps the comparison off the path
-from the target granule to its count and RAM address.
+target granule selects the count. The path from the target granule to its
+count and RAM address is unchanged, but the target burst now feeds the
+critical path of the return target (``make synth-mpim_host_port``).
 
 Sequencer
 ---------

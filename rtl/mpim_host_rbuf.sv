@@ -328,8 +328,8 @@ module mpim_host_rbuf
   end
 
   // granules of the target's burst. The owner is compared before the count is selected,
-  // to keep it off the path from the target granule to the launch. A granule whose owner
-  // is another burst reads as empty to the target.
+  // which keeps it off the path from the target granule but puts the target burst on the
+  // critical path to the next target. A granule of another burst reads as empty.
   always_comb begin
     for (int granule = 0; granule < Granules; granule++) begin
       gran_mine[granule] = gran_owned_q[granule] && (gran_burst_q[granule] == tgt_burst_q);

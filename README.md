@@ -316,8 +316,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
   against -174.2 ps before the granule owner record and the per-burst read
   hold). The worst paths run from the return buffer's target burst through
   the compare of every granule's owner with it to the target's next
-  granule, remaining beat count and address (26 to 28 logic levels). The
-  owner compare was meant to stay off that path but sits on it. Host AW
+  granule, remaining beat count and address (26 to 28 logic levels). Host AW
   into the write accept stage misses by 156.1 ps (input to register), and
   host AW into the new descriptor-open output by 22.4 ps (input to output).
   These need a pipeline stage in the return target and a registered
