@@ -689,17 +689,28 @@ Granules are freed in the order in which bursts of different IDs leave, so
 the head can stop at a granule that a read of the previous lap still holds
 while a burst has already taken the granules before it. The next granule of
 a burst can therefore still belong to another read. Each granule records
-the burst whose piece issued on it, from that issue until its host beat
-leaves. The target launches a granule, cuts through to it or marks it ready
-for its burst only while that burst owns it. To the target, a granule of
+the burst whose piece issued on it, from that issue until the cycle after
+its host beat leaves. The target launches a granule, cuts through to it or
+marks it ready for its burst only while that burst owns it. To the target, a granule of
 another burst holds no vault beats, and it does not keep the owner of that
 granule from being chosen. A burst that gives up the target before its
 next granule is its own is marked ready when the piece that takes that
 granule issues.
-The owner is compared with the target burst at every granule before the
-target granule selects the count. The path from the target granule to its
-count and RAM address is unchanged, but the target burst now feeds the
-critical path of the return target (``make synth-mpim_host_port``).
+
+The target keeps two flags beside its granule, so that a launch starts
+from flops: whether its burst owns the granule, and whether both vault
+beats of the granule are in the RAM. The fills and the piece issue that
+reach the target granule update them, and every move of the target loads
+them. For a launch with beats left, the owner and count of the following
+granule are selected from the granule table and compared with the target
+burst only after the select. A ready granule is full and owned, and the
+granule of an arriving first beat is owned and not yet full. A waiting
+burst owns its next granule unless it was parked before its piece took
+that granule. The fill of that granule is loaded in the cycle after the
+pick, and in that cycle the target neither reads the RAM nor gives way.
+A launched granule is no longer busy from the next cycle, but its count,
+owner and ready mark are cleared one cycle later, and it is left out of
+the ready candidates until then.
 
 Sequencer
 ---------

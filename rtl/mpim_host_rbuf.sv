@@ -68,8 +68,11 @@ module mpim_host_rbuf
   burst_t [Granules-1:0] gran_burst_q;
   logic [Granules-1:0] next_ready_q;
   logic [Granules-1:0] gran_issue;
-  logic [Granules-1:0] gran_mine;
-  logic [Granules-1:0][1:0] gran_mine_count;
+
+  // granule of the last launch, cleared one cycle later
+  logic clear_valid_q;
+  gran_t clear_gran_q;
+  logic [Granules-1:0] gran_clear;
 
   // bursts
   logic [Bursts-1:0] burst_err_q;
@@ -105,8 +108,6 @@ module mpim_host_rbuf
   logic tgt_err_q;
   logic [HostIdW-1:0] tgt_id_q;
   logic [PortW-1:0] tgt_port;
-  logic [1:0] tgt_count;
-  logic tgt_mine;
   logic tgt_stalled;
   logic tgt_in_match;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -114,6 +115,25 @@ module mpim_host_rbuf
   piece_rdata_t tgt_in;
   /* verilator lint_on UNUSEDSIGNAL */
   gran_t tgt_in_gran;
+
+  // the target granule's ownership and fill, kept beside it
+  logic tgt_mine_q;
+  logic tgt_full_q;
+  logic tgt_load_q;
+  logic tgt_mine_d;
+  logic tgt_full_d;
+  logic tgt_load_d;
+  logic here_full;
+  logic here_fill;
+  logic here_issue;
+  gran_t next_gran;
+  logic next_owned;
+  logic next_full;
+  burst_t next_burst;
+  logic next_mine;
+  logic next_fill;
+  logic next_issue;
+  logic wait_mine;
 
   logic [Granules-1:0] cand_ready;
   logic [Bursts-1:0] cand_err;
@@ -262,6 +282,30 @@ module mpim_host_rbuf
     end
   end
 
+  // A launched granule stays busy only until the launch, but its count, owner and ready mark
+  // are cleared one cycle later so that the launch drives few flops. It is kept out of the
+  // ready candidates in that cycle. No fill or issue can reach it before the clear, because
+  // its piece is complete and a new piece issues no earlier than one cycle after it reserves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_valid_q <= 1'b0;
+    end else begin
+      clear_valid_q <= launch_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (launch_free) begin
+      clear_gran_q <= tgt_gran_q;
+    end
+  end
+
+  always_comb begin
+    for (int granule = 0; granule < Granules; granule++) begin
+      gran_clear[granule] = clear_valid_q && (clear_gran_q == GranW'(granule));
+    end
+  end
+
   // granule state. A fill can only come from the two banks of its granule.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +326,7 @@ module mpim_host_rbuf
             hit_err = hit_err || fill_err[{bank_low, 1'(half)}];
           end
         end
-        if (launch_free && (tgt_gran_q == GranW'(granule))) begin
+        if (gran_clear[granule]) begin
           gran_count_q[granule] <= '0;
           gran_err_q[granule] <= 1'b0;
         end else if (hit) begin
@@ -309,7 +353,7 @@ module mpim_host_rbuf
       for (int granule = 0; granule < Granules; granule++) begin
         if (gran_issue[granule]) begin
           gran_owned_q[granule] <= 1'b1;
-        end else if (launch_free && (tgt_gran_q == GranW'(granule))) begin
+        end else if (gran_clear[granule]) begin
           gran_owned_q[granule] <= 1'b0;
         end
       end
@@ -324,16 +368,6 @@ module mpim_host_rbuf
       if (gran_issue[granule]) begin
         gran_burst_q[granule] <= issue_burst_i;
       end
-    end
-  end
-
-  // granules of the target's burst. The owner is compared before the count is selected,
-  // which keeps it off the path from the target granule but puts the target burst on the
-  // critical path to the next target. A granule of another burst reads as empty.
-  always_comb begin
-    for (int granule = 0; granule < Granules; granule++) begin
-      gran_mine[granule] = gran_owned_q[granule] && (gran_burst_q[granule] == tgt_burst_q);
-      gran_mine_count[granule] = gran_mine[granule] ? gran_count_q[granule] : 2'd0;
     end
   end
 
@@ -401,7 +435,7 @@ module mpim_host_rbuf
       for (int granule = 0; granule < Granules; granule++) begin
         if (issue_i && issue_first_i && (issue_gran_i == GranW'(granule))) begin
           next_ready_q[granule] <= burst_head[issue_burst_i] || burst_promote[issue_burst_i];
-        end else if (launch_free && (tgt_gran_q == GranW'(granule))) begin
+        end else if (gran_clear[granule]) begin
           next_ready_q[granule] <= 1'b0;
         end else if ((promote_any && (promote_gran == GranW'(granule))) ||
                      (park && park_owned && (tgt_gran_q == GranW'(granule))) ||
@@ -421,7 +455,7 @@ module mpim_host_rbuf
   always_comb begin
     for (int granule = 0; granule < Granules; granule++) begin
       cand_ready[granule] = next_ready_q[granule] && gran_count_q[granule][1] &&
-          !(tgt_valid_q && (tgt_gran_q == GranW'(granule)) && gran_mine[granule]);
+          !gran_clear[granule] && !(tgt_valid_q && (tgt_gran_q == GranW'(granule)) && tgt_mine_q);
     end
     for (int burst = 0; burst < Bursts; burst++) begin
       cand_err[burst] = burst_head[burst] && burst_started_q[burst] && !tgt_burst_mask[burst] &&
@@ -470,7 +504,7 @@ module mpim_host_rbuf
     for (int port = 0; port < NumPorts; port++) begin
       arrive_port[port] = head_valid[port] && (head[port].beat == '0) &&
           next_ready_q[head[port].piece[GranW-1:0]] &&
-          !(tgt_valid_q && (head[port].piece[GranW-1:0] == tgt_gran_q) && tgt_mine);
+          !(tgt_valid_q && (head[port].piece[GranW-1:0] == tgt_gran_q) && tgt_mine_q);
     end
     arrive_first = arrive_port & ~(arrive_port - 1'b1);
     arrive_any   = arrive_port != '0;
@@ -486,32 +520,58 @@ module mpim_host_rbuf
 
   assign arrive_burst = gran_burst_q[arrive_gran];
 
-  // launch from the registered target
+  // launch from the registered target. A half of the target granule at its port is the
+  // target's own only while the target owns the granule, and then the low half comes first.
+  // The fill of a granule picked as waiting is loaded in the cycle after the pick, in which
+  // the target neither reads the ram nor gives way.
   assign tgt_port = tgt_addr_q[2+:PortW];
-  assign tgt_count = gran_mine_count[tgt_gran_q];
-  assign tgt_mine = gran_mine[tgt_gran_q];
   assign tgt_in = head[tgt_port];
   assign tgt_in_gran = tgt_in.piece[GranW-1:0] + GranW'(tgt_in.beat[BeatIdxW-1:1]);
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && head_valid[tgt_port] &&
       (tgt_in_gran == tgt_gran_q);
-  assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_count[1] && !(tgt_in_match && tgt_mine);
+  assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_load_q && !tgt_full_q &&
+      !(tgt_in_match && tgt_mine_q);
 
   assign space_ok = (out_count + OutCountW'(ram_pending_q)) < OutCountW'(OutDepth);
 
   assign launch_zero = tgt_valid_q && tgt_err_q && !ram_pending_q;
 
-  assign launch_ram = tgt_valid_q && !tgt_err_q && tgt_count[1] &&
+  assign launch_ram = tgt_valid_q && !tgt_err_q && tgt_full_q &&
       !write_busy[{tgt_gran_q[1:0], 1'b0}] && !write_busy[{tgt_gran_q[1:0], 1'b1}];
 
-  // the high half is taken straight from the port, the low half was captured a beat earlier.
-  // A count of one implies that the target owns the granule.
-  assign launch_cut = space_ok && tgt_in_match && !ram_pending_q && low_valid_q &&
-      (low_gran_q == tgt_gran_q) && (tgt_count == 2'd1);
+  // the high half is taken straight from the port, the low half was captured a beat earlier
+  assign launch_cut = space_ok && tgt_in_match && tgt_mine_q && tgt_in.beat[0] &&
+      !ram_pending_q && low_valid_q && (low_gran_q == tgt_gran_q);
 
   assign launch = space_ok && (launch_zero || launch_ram || launch_cut);
   assign launch_free = launch && !tgt_err_q;
   assign burst_release = launch && (tgt_left_q == '0);
   assign burst_release_idx = tgt_burst_q;
+
+  // target granule, after this cycle's fill and issue
+  assign here_full = gran_count_q[tgt_gran_q][1];
+  assign here_fill = fill_valid[{tgt_gran_q[1:0], 1'b1}] &&
+      (fill_gran[{tgt_gran_q[1:0], 1'b1}] == tgt_gran_q);
+  assign here_issue = issue_i && (issue_burst_i == tgt_burst_q) &&
+      (GranW'(tgt_gran_q - issue_gran_i) < GranW'(ring_head_q - issue_gran_i));
+
+  // the granule after it, for a launch with beats left. Its owner is compared after the
+  // select, and the result meets the launch at the register.
+  assign next_gran = tgt_gran_q + 1'b1;
+  assign next_owned = gran_owned_q[next_gran];
+  assign next_burst = gran_burst_q[next_gran];
+  assign next_full = gran_count_q[next_gran][1];
+  assign next_mine = next_owned && (next_burst == tgt_burst_q);
+  assign next_fill = fill_valid[{next_gran[1:0], 1'b1}] &&
+      (fill_gran[{next_gran[1:0], 1'b1}] == next_gran);
+  assign next_issue = issue_i && (issue_burst_i == tgt_burst_q) &&
+      (GranW'(next_gran - issue_gran_i) < GranW'(ring_head_q - issue_gran_i));
+
+  // A waiting burst owns its next granule unless it was parked before its piece took it.
+  // A ready granule is full and owned, and the granule of an arriving first beat is owned
+  // and not yet full.
+  assign wait_mine = !burst_parked_early_q[wait_idx] ||
+      (issue_i && (issue_burst_i == wait_idx));
 
   // target update. A target whose next granule is incomplete, with no half of it at the
   // port, gives way to a ready burst or to an arriving one. Bursts of different ids then
@@ -527,12 +587,17 @@ module mpim_host_rbuf
     tgt_left_d = tgt_left_q;
     tgt_err_d = tgt_err_q;
     tgt_id_d = tgt_id_q;
+    tgt_mine_d = tgt_mine_q || here_issue;
+    tgt_full_d = tgt_mine_q && ((tgt_load_q ? here_full : tgt_full_q) || here_fill);
+    tgt_load_d = 1'b0;
     pick_take = 1'b0;
     retarget = 1'b0;
     if (launch && (tgt_left_q != '0)) begin
       tgt_left_d = tgt_left_q - 1'b1;
-      tgt_gran_d = tgt_gran_q + 1'b1;
+      tgt_gran_d = next_gran;
       tgt_addr_d = tgt_addr_q + 1'b1;
+      tgt_mine_d = next_mine || next_issue;
+      tgt_full_d = next_mine && (next_full || next_fill);
     end else if (tgt_movable && !pick_any && arrive_any) begin
       // cut through a burst whose first beat arrives now
       retarget = 1'b1;
@@ -543,6 +608,8 @@ module mpim_host_rbuf
       tgt_left_d = burst_left_q[arrive_burst];
       tgt_err_d = 1'b0;
       tgt_id_d = burst_id[arrive_burst];
+      tgt_mine_d = 1'b1;
+      tgt_full_d = 1'b0;
     end else if ((launch || !tgt_valid_q) ? (pick_any || wait_any) : (tgt_stalled && pick_any))
     begin
       pick_take = 1'b1;
@@ -553,22 +620,33 @@ module mpim_host_rbuf
       tgt_left_d = burst_left_q[pick_idx];
       tgt_err_d = burst_err_q[pick_idx];
       tgt_id_d = burst_id[pick_idx];
+      tgt_mine_d = ready_any || (!err_any && wait_mine);
+      tgt_full_d = ready_any;
+      tgt_load_d = !ready_any && !err_any && wait_mine;
     end else if (launch) begin
       tgt_valid_d = 1'b0;
+      tgt_mine_d = 1'b0;
+      tgt_full_d = 1'b0;
     end
   end
 
   // a target left without its last beat keeps its place in the burst table. It marks its
   // granule ready only once its own piece holds it, since an older read may still own it.
   assign park = tgt_valid_q && !launch && (retarget || pick_take);
-  assign park_owned = tgt_mine || (issue_i && (issue_burst_i == tgt_burst_q));
+  assign park_owned = tgt_mine_q || (issue_i && (issue_burst_i == tgt_burst_q));
   assign park_early = park && !park_owned;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tgt_valid_q <= 1'b0;
+      tgt_mine_q <= 1'b0;
+      tgt_full_q <= 1'b0;
+      tgt_load_q <= 1'b0;
     end else begin
       tgt_valid_q <= tgt_valid_d;
+      tgt_mine_q <= tgt_mine_d;
+      tgt_full_q <= tgt_full_d;
+      tgt_load_q <= tgt_load_d;
     end
   end
 
@@ -582,7 +660,7 @@ module mpim_host_rbuf
   end
 
   // capture of the low half
-  assign low_capture = tgt_in_match && tgt_mine && (tgt_count == '0);
+  assign low_capture = tgt_in_match && tgt_mine_q && !tgt_in.beat[0];
 
   always_ff @(posedge clk_i) begin
     if (retarget) begin
