@@ -70,9 +70,7 @@ module mpim_host_rbuf
   logic [Granules-1:0] gran_issue;
 
   // granule of the last launch, cleared one cycle later
-  logic clear_valid_q;
-  gran_t clear_gran_q;
-  logic [Granules-1:0] gran_clear;
+  logic [Granules-1:0] gran_clear_q;
 
   // bursts
   logic [Bursts-1:0] burst_err_q;
@@ -93,6 +91,7 @@ module mpim_host_rbuf
   // skid heads and the beats written from them
   logic [NumPorts-1:0] head_valid;
   piece_rdata_t [NumPorts-1:0] head;
+  gran_t [NumPorts-1:0] head_gran;
   logic [NumBanks-1:0] fill_valid;
   gran_t [NumBanks-1:0] fill_gran;
   logic [NumBanks-1:0] fill_err;
@@ -111,7 +110,7 @@ module mpim_host_rbuf
   logic tgt_stalled;
   logic tgt_in_match;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the last beat is known from the burst length
+  // the granule comes from the store and the last beat from the burst length
   piece_rdata_t tgt_in;
   /* verilator lint_on UNUSEDSIGNAL */
   gran_t tgt_in_gran;
@@ -138,10 +137,7 @@ module mpim_host_rbuf
   logic [Granules-1:0] cand_ready;
   logic [Bursts-1:0] cand_err;
   logic [Bursts-1:0] cand_wait;
-  /* verilator lint_off UNUSED */
-  // the arbiter index is used, its one-hot grant is not
   logic [Granules-1:0] ready_grant;
-  /* verilator lint_on UNUSED */
   gran_t ready_gran;
   burst_t ready_burst;
   logic ready_any;
@@ -219,6 +215,7 @@ module mpim_host_rbuf
     .host_vp_r_ready_o(host_vp_r_ready_o),
     .head_valid_o(head_valid),
     .head_o(head),
+    .head_gran_o(head_gran),
     .cut_i(launch_cut),
     .cut_port_i(tgt_port),
     .fill_valid_o(fill_valid),
@@ -288,21 +285,11 @@ module mpim_host_rbuf
   // its piece is complete and a new piece issues no earlier than one cycle after it reserves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_valid_q <= 1'b0;
+      gran_clear_q <= '0;
     end else begin
-      clear_valid_q <= launch_free;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (launch_free) begin
-      clear_gran_q <= tgt_gran_q;
-    end
-  end
-
-  always_comb begin
-    for (int granule = 0; granule < Granules; granule++) begin
-      gran_clear[granule] = clear_valid_q && (clear_gran_q == GranW'(granule));
+      for (int granule = 0; granule < Granules; granule++) begin
+        gran_clear_q[granule] <= launch_free && (tgt_gran_q == GranW'(granule));
+      end
     end
   end
 
@@ -326,7 +313,7 @@ module mpim_host_rbuf
             hit_err = hit_err || fill_err[{bank_low, 1'(half)}];
           end
         end
-        if (gran_clear[granule]) begin
+        if (gran_clear_q[granule]) begin
           gran_count_q[granule] <= '0;
           gran_err_q[granule] <= 1'b0;
         end else if (hit) begin
@@ -353,7 +340,7 @@ module mpim_host_rbuf
       for (int granule = 0; granule < Granules; granule++) begin
         if (gran_issue[granule]) begin
           gran_owned_q[granule] <= 1'b1;
-        end else if (gran_clear[granule]) begin
+        end else if (gran_clear_q[granule]) begin
           gran_owned_q[granule] <= 1'b0;
         end
       end
@@ -435,7 +422,7 @@ module mpim_host_rbuf
       for (int granule = 0; granule < Granules; granule++) begin
         if (issue_i && issue_first_i && (issue_gran_i == GranW'(granule))) begin
           next_ready_q[granule] <= burst_head[issue_burst_i] || burst_promote[issue_burst_i];
-        end else if (gran_clear[granule]) begin
+        end else if (gran_clear_q[granule]) begin
           next_ready_q[granule] <= 1'b0;
         end else if ((promote_any && (promote_gran == GranW'(granule))) ||
                      (park && park_owned && (tgt_gran_q == GranW'(granule))) ||
@@ -455,7 +442,7 @@ module mpim_host_rbuf
   always_comb begin
     for (int granule = 0; granule < Granules; granule++) begin
       cand_ready[granule] = next_ready_q[granule] && gran_count_q[granule][1] &&
-          !gran_clear[granule] && !(tgt_valid_q && (tgt_gran_q == GranW'(granule)) && tgt_mine_q);
+          !gran_clear_q[granule] && !(tgt_valid_q && (tgt_gran_q == GranW'(granule)) && tgt_mine_q);
     end
     for (int burst = 0; burst < Bursts; burst++) begin
       cand_err[burst] = burst_head[burst] && burst_started_q[burst] && !tgt_burst_mask[burst] &&
@@ -477,7 +464,15 @@ module mpim_host_rbuf
     .grant_valid_o(ready_any)
   );
 
-  assign ready_burst = gran_burst_q[ready_gran];
+  // and-or select on the one-hot grant, beside the index encode
+  always_comb begin
+    ready_burst = '0;
+    for (int granule = 0; granule < Granules; granule++) begin
+      if (ready_grant[granule]) begin
+        ready_burst = ready_burst | gran_burst_q[granule];
+      end
+    end
+  end
 
   always_comb begin
     err_any  = 1'b0;
@@ -526,7 +521,7 @@ module mpim_host_rbuf
   // the target neither reads the ram nor gives way.
   assign tgt_port = tgt_addr_q[2+:PortW];
   assign tgt_in = head[tgt_port];
-  assign tgt_in_gran = tgt_in.piece[GranW-1:0] + GranW'(tgt_in.beat[BeatIdxW-1:1]);
+  assign tgt_in_gran = head_gran[tgt_port];
   assign tgt_in_match = tgt_valid_q && !tgt_err_q && head_valid[tgt_port] &&
       (tgt_in_gran == tgt_gran_q);
   assign tgt_stalled = tgt_valid_q && !tgt_err_q && !tgt_load_q && !tgt_full_q &&

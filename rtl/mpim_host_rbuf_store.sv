@@ -16,10 +16,11 @@ module mpim_host_rbuf_store
   output logic         [NumPorts-1:0] host_vp_r_ready_o,
 
   // skid heads
-  output logic         [NumPorts-1:0] head_valid_o,
-  output piece_rdata_t [NumPorts-1:0] head_o,
-  input  logic                        cut_i,
-  input  logic         [   PortW-1:0] cut_port_i,
+  output logic         [NumPorts-1:0]            head_valid_o,
+  output piece_rdata_t [NumPorts-1:0]            head_o,
+  output logic         [NumPorts-1:0][GranW-1:0] head_gran_o,
+  input  logic                                   cut_i,
+  input  logic         [   PortW-1:0]            cut_port_i,
 
   // beats written, one per bank and cycle
   output logic [NumBanks-1:0]            fill_valid_o,
@@ -47,6 +48,7 @@ module mpim_host_rbuf_store
   // two-beat skid per port, so that the ready to the vault port is a flop
   logic [NumPorts-1:0] skid_head_valid_q;
   piece_rdata_t [NumPorts-1:0] skid_head_q;
+  gran_t [NumPorts-1:0] skid_head_gran_q;
   logic [NumPorts-1:0] skid_spare_valid_q;
   logic [NumPorts-1:0] skid_spare_valid_d;
   piece_rdata_t [NumPorts-1:0] skid_spare_q;
@@ -56,7 +58,8 @@ module mpim_host_rbuf_store
   logic [NumPorts-1:0] skid_head_load;
 
   // beats at the skid heads, placed by granule and half
-  gran_t [NumPorts-1:0] in_gran;
+  gran_t [NumPorts-1:0] spare_gran;
+  gran_t [NumPorts-1:0] take_gran;
   logic [NumBanks-1:0][NumPorts-1:0] bank_req;
   logic [NumBanks-1:0][NumPorts-1:0] bank_grant;
   /* verilator lint_off UNUSED */
@@ -105,12 +108,24 @@ module mpim_host_rbuf_store
     end
   end
 
+  // granule of a beat, its piece ID plus half its beat number, kept beside the head
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      spare_gran[port] = skid_spare_q[port].piece[GranW-1:0] +
+          GranW'(skid_spare_q[port].beat[BeatIdxW-1:1]);
+      take_gran[port] = vp_host_r_i[port].piece[GranW-1:0] +
+          GranW'(vp_host_r_i[port].beat[BeatIdxW-1:1]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < NumPorts; port++) begin
       if (skid_head_load[port] && skid_spare_valid_q[port]) begin
         skid_head_q[port] <= skid_spare_q[port];
+        skid_head_gran_q[port] <= spare_gran[port];
       end else if (skid_head_load[port] && skid_take[port]) begin
         skid_head_q[port] <= vp_host_r_i[port];
+        skid_head_gran_q[port] <= take_gran[port];
       end
       if (!skid_head_load[port] && skid_take[port]) begin
         skid_spare_q[port] <= vp_host_r_i[port];
@@ -122,11 +137,9 @@ module mpim_host_rbuf_store
   always_comb begin
     bank_req = '0;
     for (int port = 0; port < NumPorts; port++) begin
-      in_gran[port] = skid_head_q[port].piece[GranW-1:0] +
-          GranW'(skid_head_q[port].beat[BeatIdxW-1:1]);
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_req[bank][port] = skid_head_valid_q[port] &&
-            ({in_gran[port][1:0], skid_head_q[port].beat[0]} == BankW'(bank));
+            ({skid_head_gran_q[port][1:0], skid_head_q[port].beat[0]} == BankW'(bank));
       end
     end
   end
@@ -152,7 +165,7 @@ module mpim_host_rbuf_store
       wr_err[bank]  = 1'b0;
       for (int port = 0; port < NumPorts; port++) begin
         if (bank_grant[bank][port]) begin
-          wr_gran[bank] = wr_gran[bank] | in_gran[port];
+          wr_gran[bank] = wr_gran[bank] | skid_head_gran_q[port];
           wr_data[bank] = wr_data[bank] | skid_head_q[port].data;
           wr_err[bank]  = wr_err[bank] | skid_head_q[port].err;
         end
@@ -176,6 +189,7 @@ module mpim_host_rbuf_store
 
   assign head_valid_o = skid_head_valid_q;
   assign head_o = skid_head_q;
+  assign head_gran_o = skid_head_gran_q;
   assign fill_valid_o = wr_valid;
   assign fill_gran_o = wr_gran;
   assign fill_err_o = wr_err;
