@@ -727,7 +727,7 @@ Offset  Name              Access Reset                     Fields
 
 ``irq_o`` is the OR of IRQ_STATUS bits whose IRQ_ENABLE bit is set. BUSY is
 set while any command is queued or being accepted. A descriptor counts from
-the cycle of its AW handshake, and a command until RING_PRODUCER has
+the cycle after its AW handshake, and a command until RING_PRODUCER has
 counted its record. IRQ_STATUS.COMPLETION is set when RING_PRODUCER
 advances. RING_PRODUCER and RING_CONSUMER count
 without wrapping at the ring size. RING_BASE and RING_SIZE may be written
@@ -783,8 +783,8 @@ write completes. Commands already accepted keep their status.
 A write to CONTROL with HALT_CLEAR set, to CTX_ENABLE or to the region
 table is held with PREADY low until every descriptor accepted up to the
 cycle of its setup phase has passed the accept-time checks. From the cycle
-after the setup phase until the write completes, the host port accepts no
-descriptor, and AWREADY and WREADY stay low for a descriptor write. A
+after the setup phase until the write completes, AWREADY and WREADY stay
+low for every write to the command aperture, descriptor or not. A
 descriptor accepted in or before the setup phase is therefore checked
 under the old register state, and one accepted after the write completes
 under the new one. When no host write is ahead of those descriptors in the

@@ -625,9 +625,14 @@ meets only an already written piece waits for the whole write.
 
 The write accept stage keeps the destination range of every descriptor
 from its acceptance until it has been handed to the sequencer or refused
-(at most three). ``host_seq_desc_open`` is high while it keeps one and in
-the cycle of a descriptor's handshake, and no descriptor is taken while
-``regs_host_desc_hold`` is high. A read that follows such a descriptor
+(at most three). ``host_seq_desc_open`` is a register that is high while
+it keeps one, from the cycle after a descriptor's handshake. While
+``regs_host_desc_hold`` is high, no write to the command aperture is
+taken, whatever its strobes, so that the 64-byte strobe AND that tells a
+descriptor from an error stays out of AWREADY and WREADY. The last
+destination sector lies (length - 1) >> 8 sectors after the first, or 63
+after it for a length above 16 KiB, which keeps one adder on the path from
+the W beat. A read that follows such a descriptor
 waits in its accept stage for the hand-off only when its range meets one
 of those destinations, and otherwise leaves the accept stage at once,
 because its hazard check then has nothing to find in the new command.
@@ -712,11 +717,13 @@ Validation, the region check and the context check form a pipeline behind
 the tail, and an entry becomes visible six cycles after its handshake.
 
 A descriptor is ordered against register writes at the host port's
-handshake. ``seq_regs_unchecked`` is a register of ``host_seq_desc_open``
-OR a descriptor in the first three accept stages. ``mpim_regs`` sets
-``regs_host_desc_hold`` at the end of the setup phase of a write that the
-accept checks read, and holds PREADY low while ``seq_regs_unchecked`` is
-high, so the region compare two stages after the hand-off, the context
+handshake. ``seq_regs_unchecked`` is ``host_seq_desc_open`` ORed with a
+register of ``host_seq_desc_open`` or a descriptor in the first three
+accept stages, so it is high from the cycle after a descriptor's
+handshake until one cycle after the descriptor leaves the third stage.
+``mpim_regs`` sets ``regs_host_desc_hold`` at the end of the setup phase
+of a write that the accept checks read, and holds PREADY low while
+``seq_regs_unchecked`` is high, so the region compare two stages after the hand-off, the context
 check and cancel mode all see one register state per descriptor. A halt
 clear therefore never meets a descriptor in the accept pipeline.
 STATUS.BUSY is the OR of a non-zero queue count, ``host_seq_desc_open``

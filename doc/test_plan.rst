@@ -479,13 +479,13 @@ test lasts long enough to be seen at the ports.
 Acceptance order, records and counters
 --------------------------------------
 
-A descriptor is ordered against APB writes, and counts for BUSY, from the
-cycle of its AW and W handshake. The acceptance tests race one FILL
-against one APB write. The lead of the write is swept so that it completes
-from at least three cycles before to at least ten cycles after the
-descriptor's acceptance. The sweep is then repeated with the descriptor
-held in the host port, behind a host write (ID 1) whose B the vault keeps
-for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
+A descriptor is ordered against APB writes from the cycle of its AW and W
+handshake, and counts for BUSY from the cycle after it. The acceptance
+tests race one FILL against one APB write. The lead of the write is swept
+so that it completes from at least three cycles before to at least ten
+cycles after the descriptor's acceptance. The sweep is then repeated with
+the descriptor held in the host port, behind a host write (ID 1) whose B
+the vault keeps for 300 cycles and six writes of the same 64 bytes from IDs 2 to 7, and
 there the write completes up to at least 30 cycles after the acceptance.
 The model applies the write and the descriptor in the order of their
 handshakes, with the descriptor first when both fall in one cycle, and

@@ -85,8 +85,10 @@ module mpim_host_write_accept
 
   logic aw_open_q;
   write_kind_e aw_kind;
+  logic aw_aperture;
   logic aw_legal;
   logic aw_take;
+  logic desc_take;
   logic w_take;
   logic wacc_push_ready;
   write_accept_t wacc_push_data;
@@ -107,8 +109,10 @@ module mpim_host_write_accept
       host_aw_i.addr[11:0], host_aw_i.len, host_aw_i.size, host_aw_i.burst
   );
 
+  assign aw_aperture = (host_aw_i.addr[AddrW-1:12] == ApertureBase[AddrW-1:12]);
+
   always_comb begin
-    if (host_aw_i.addr[AddrW-1:12] == ApertureBase[AddrW-1:12]) begin
+    if (aw_aperture) begin
       aw_kind = (aw_legal && (host_aw_i.len == '0) && (&host_w_i.strb)) ? WriteKindDesc :
           WriteKindError;
     end else begin
@@ -125,9 +129,11 @@ module mpim_host_write_accept
     end
   end
 
+  // The descriptor hold stops every write to the aperture, whatever its strobes, to keep the
+  // 64-byte strobe AND out of awready and wready.
   assign aw_take = aw_open_q && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
-      wacc_push_ready && write_free_i && ((aw_kind != WriteKindPass) || wbuf_ready) &&
-      ((aw_kind != WriteKindDesc) || !desc_hold_i);
+      wacc_push_ready && write_free_i && (aw_aperture ? !desc_hold_i : (!aw_legal || wbuf_ready));
+  assign desc_take = aw_take && (aw_kind == WriteKindDesc);
   assign host_aw_ready_o = aw_take;
   assign host_w_ready_o = wroute_active_q ? (wroute_discard_q || wbuf_ready) : aw_take;
   assign w_take = host_w_valid_i && host_w_ready_o;
@@ -194,41 +200,53 @@ module mpim_host_write_accept
   // order of acceptance. The accept stage and the issue stage hold at most three.
   logic [1:0] pending_head_q;
   logic [1:0] pending_tail_q;
-  logic [SectorCntW-1:0] desc_sectors;
+  logic [1:0] pending_head;
+  logic desc_open_q;
+  logic [SectorCntW-2:0] desc_last_offset;
   /* verilator lint_off UNUSEDSIGNAL */
   // only the length and the destination are needed here
   descriptor_t desc_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  if ((MaxLenBytes != (1 << (LenW - 1))) ||
+      (MaxSectors != (1 << (SectorCntW - 1)))) begin : g_bad_len
+    $error("the last destination sector assumes a power-of-two MaxLenBytes and MaxSectors");
+  end
+
+  // The last sector lies (length - 1) >> 8 sectors on for 1 to MaxLenBytes bytes, and a longer
+  // descriptor spans MaxSectors. This avoids the sector count and a second adder on the w path.
   assign desc_in = descriptor_t'(host_w_i.data);
-  assign desc_sectors = (desc_in.length > 32'(MaxLenBytes)) ? SectorCntW'(MaxSectors) :
-      SectorCntW'((desc_in.length[LenW-1:0] + LenW'(SectorBytes - 1)) >> SectorOffW);
+  assign desc_last_offset = (desc_in.length[31:LenW-1] != '0) ? '1 :
+      (SectorCntW - 1)'((desc_in.length[LenW-2:0] - 1'b1) >> SectorOffW);
+  assign pending_head = pending_head_q + 2'(desc_resolve_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_head_q  <= '0;
       pending_tail_q  <= '0;
       pending_valid_o <= '0;
+      desc_open_q     <= 1'b0;
     end else begin
-      if (aw_take && (aw_kind == WriteKindDesc)) begin
+      if (desc_take) begin
         pending_tail_q <= pending_tail_q + 1'b1;
-        pending_valid_o[pending_tail_q] <= desc_sectors != '0;
+        pending_valid_o[pending_tail_q] <= (desc_in.length != '0);
       end
       if (desc_resolve_i) begin
-        pending_head_q <= pending_head_q + 1'b1;
+        pending_head_q <= pending_head;
         pending_valid_o[pending_head_q] <= 1'b0;
       end
+      desc_open_q <= desc_take || (pending_head != pending_tail_q);
     end
   end
 
-  assign desc_open_o = (pending_head_q != pending_tail_q) ||
-      (aw_take && (aw_kind == WriteKindDesc));
+  // registered, so it rises the cycle after the descriptor's handshake
+  assign desc_open_o = desc_open_q;
 
   always_ff @(posedge clk_i) begin
-    if (aw_take && (aw_kind == WriteKindDesc)) begin
+    if (desc_take) begin
       pending_first_o[pending_tail_q] <= desc_in.dst_addr[AddrW-1:SectorOffW];
       pending_last_o[pending_tail_q] <= desc_in.dst_addr[AddrW-1:SectorOffW] +
-          SectorAddrW'(desc_sectors) - 1'b1;
+          SectorAddrW'(desc_last_offset);
     end
   end
 

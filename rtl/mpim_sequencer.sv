@@ -152,8 +152,9 @@ module mpim_sequencer
       .accept_check_o(accept_check)
   );
 
-  // descriptors not yet through the accept-time checks. The flag is registered, so it falls
-  // one cycle after the last of them has left the last accept stage.
+  // Descriptors not yet through the accept-time checks, from the cycle after their handshake
+  // until one cycle after the last of them has left the last accept stage. The open flag is
+  // registered in the host port, so it also goes to the output directly.
   logic unchecked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -584,7 +585,7 @@ module mpim_sequencer
   assign seq_regs_ring_producer_o = producer;
   assign seq_regs_halted_o = halted_q;
   assign seq_regs_busy_o = (used_q != '0) || host_seq_desc_open_i || (records_open_q != '0);
-  assign seq_regs_unchecked_o = unchecked_q;
+  assign seq_regs_unchecked_o = unchecked_q || host_seq_desc_open_i;
   assign seq_regs_free_entries_o = CmdPtrW'(CountW'(QueueDepth) - used_q);
   assign seq_regs_ring_wait_o = ring_wait;
   assign seq_regs_record_posted_o = record_posted;
