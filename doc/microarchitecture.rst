@@ -604,7 +604,9 @@ responses use the same table with every write treated as a burst without
 pieces.
 
 A write is accepted with its first W beat and its data goes to an eight-beat
-buffer. A write without a wait issues its sector pieces from the write
+buffer. A write outside the command aperture waits for room in that
+buffer even when it is illegal and its data is dropped, so that AWREADY
+and WREADY do not wait for the legality check. A write without a wait issues its sector pieces from the write
 issue stage in address order. A write with a wait is walked there one
 piece at a time. While it is walked, the write compares of the hazard
 filter take the sector of the current piece in place of the accept head,

@@ -129,10 +129,11 @@ module mpim_host_write_accept
     end
   end
 
-  // The descriptor hold stops every write to the aperture, whatever its strobes, to keep the
-  // 64-byte strobe AND out of awready and wready.
+  // An illegal burst outside the aperture waits for buffer room like a legal one, and the
+  // descriptor hold stops every write to the aperture whatever its strobes. Both keep awready
+  // and wready clear of the legality adder and of the 64-byte strobe AND.
   assign aw_take = aw_open_q && !wroute_active_q && host_aw_valid_i && host_w_valid_i &&
-      wacc_push_ready && write_free_i && (aw_aperture ? !desc_hold_i : (!aw_legal || wbuf_ready));
+      wacc_push_ready && write_free_i && (aw_aperture ? !desc_hold_i : wbuf_ready);
   assign desc_take = aw_take && (aw_kind == WriteKindDesc);
   assign host_aw_ready_o = aw_take;
   assign host_w_ready_o = wroute_active_q ? (wroute_discard_q || wbuf_ready) : aw_take;
