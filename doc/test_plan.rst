@@ -141,6 +141,46 @@ Main path
        be answered within 6,000 cycles, in order per ID, with the model's
        data
      - ``host_error_read_order``
+   * - cut-through bursts
+     - Reads of 1, 2, 3, 4, 5, 8, 16 and 64 beats, three starts each (at
+       a sector boundary and at two other 64-B offsets of a sector), one
+       at a time on an idle engine, then 16 reads of those lengths back to
+       back on one to three IDs. Vault latency is 1 to 4 cycles without vault stalls
+       unless the line sets them. The whole sequence runs with RREADY high,
+       toggling every cycle, random, and in stalls of 30 to 90 cycles with
+       1 to 40 cycles high between them. Every read is compared with the
+       model and must be answered within 30,000 cycles alone and 60,000
+       queued. The test prints the longest gap between beats of a read
+       alone with RREADY high
+     - ``host_burst_cut_through``
+   * - reverse arrival across IDs
+     - 12 rounds of up to 63 reads (at most 100 pieces, 24 on a port) on
+       16 to 32 IDs, each ID with several reads open. Legal reads are
+       one beat or two beats, a quarter of them two beats across a
+       sector boundary, each on sectors of its own that the vault holds.
+       A fifth of the reads are illegal (unaligned, AxSIZE 5, FIXED,
+       WRAP or crossing 4 KiB). Once every piece is at the vault, the
+       sectors are released youngest first, one every one or two cycles,
+       and RREADY is high, toggling, random or in long stalls by round.
+       No legal read may be answered while held, and no illegal read
+       ahead of a held read of its ID. Every beat is checked per ID for
+       order, RLAST, response and data. The test fails unless some R
+       beat follows a beat of another ID in the next cycle
+     - ``host_return_reverse``
+   * - return ring reuse
+     - 36 pairs of a 4 KiB read and a one-beat read, on three and six
+       IDs (a quarter of the one-beat reads share the long read's ID),
+       with 8 to 12 reads open, vault latency 0 to 2 cycles unless the
+       line sets it, and RREADY high for the first two thirds of the
+       pairs, toggling for the next sixth and in long stalls for the
+       last sixth. The testbench numbers the 256 granules in the order
+       in which pieces are first presented on AR and follows each
+       granule's host beat. The test fails unless the ring laps four
+       times and some first vault beat of a granule lands before, in the
+       same cycle as, or one cycle after the granule's previous host
+       beat leaves. It prints those counts and the most granules of
+       pieces offered and not yet answered in full
+     - ``host_return_wrap``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
      - ``copy``, ``fill``, ``partial``, ``zero_length``
@@ -629,6 +669,13 @@ fails when the figure misses the limit of ``interface.rst``.
      - The same terms for 64-B reads only, with the held read and the reads
        of other IDs in phases of their own, at full size and at four ports
      - ``host_latency_phases``
+   * - idle host read latency
+     - The same terms for single reads of 1, 2 and 8 beats on an idle
+       engine, eight of each at the four 64-B offsets of a sector, each
+       with an address and an ID of its own, then twelve more with RREADY
+       low until the read's first RVALID. The worst sum of each length and
+       of the RREADY-low reads is checked against the limit of 4 cycles
+     - ``host_idle_latency``
    * - host share on few ports
      - As ``target_host_share``, with host reads and writes aimed at two
        ports and queued independently at up to 0.4 beats per cycle per port

@@ -843,6 +843,12 @@ bit test_found;
 `MPIM_TB_TEST(host_error_read_order)
 `MPIM_TB_TEST(host_waiting_reads)
 
+`include "mpim_tb_tests_hostret.svh"
+`MPIM_TB_TEST(host_burst_cut_through)
+`MPIM_TB_TEST(host_return_reverse)
+`MPIM_TB_TEST(host_return_wrap)
+`MPIM_TB_TEST(host_idle_latency)
+
 task automatic run_test();
   string reason;
   if (size_assumed(test_name, reason)) begin
