@@ -517,7 +517,11 @@ task automatic idle_latency_read(logic [39:0] addr, int unsigned beats, logic [7
   txn = host.read(addr, beats, id);
   one.push_back(txn);
   if (rready_low) begin
-    while (!host_valid_cycle.exists(addr)) @(posedge clk_i);
+    longint unsigned start = cycle;
+    while (!host_valid_cycle.exists(addr) && cycle < start + 5000) @(posedge clk_i);
+    if (!host_valid_cycle.exists(addr))
+      tb_error($sformatf("read id %0h addr %h: no RVALID in 5000 cycles while RREADY was low", id,
+                         addr));
     @(negedge clk_i);
     host.stall_pct = 0;
   end
