@@ -523,6 +523,50 @@ the offsets it reached and fails when they do not span both sides.
        polls and of the span between the idle polls around them, and must
        cover the cycles from the acceptance to that B handshake
      - ``accept_busy``
+   * - host access beside a descriptor
+     - A host read, and in a second pass a host write of one 64-byte beat,
+       meets the first or the last sector of the destination, source A or
+       source B of an integer ADD of 256 to 1,024 bytes. Reads are accepted
+       from three cycles before to three cycles after the descriptor, the
+       same cycle included, and writes from four before to four after, so
+       that both orders are reached back to back. The launch is repeated
+       until every offset is reached on every operand. The read data and
+       the final image must match the model
+     - ``descorder_host``
+   * - BUSY in every cycle around an acceptance
+     - STATUS is read back to back, one read in three cycles, while a FILL,
+       a zero-length COPY, an INVALID descriptor and a FILL of a disabled
+       context are each accepted alone. The launch is moved until reads
+       complete at every offset from three cycles before to ten cycles
+       after the acceptance. A FILL is also accepted from three cycles
+       before to three cycles after the B handshake of the record ahead of
+       it, which the vault keeps until then. BUSY must be clear in every read
+       before the first acceptance of a round and set in every read from an
+       acceptance, its own cycle included, to the B handshake of its record
+       write, where a record counts once every older one is acknowledged.
+       The test prints the reads and the errors at each offset
+     - ``descorder_busy``
+   * - APB writes between back-to-back descriptors
+     - Up to six descriptors of context 5, FILLs in the window of region 2
+       and zero-length COPYs, are sent without a gap. A write that clears or
+       sets CTX_ENABLE bit 5, or revokes region 2, is launched so that its
+       setup phase falls before, between and after them, and every position
+       between two descriptors must be reached. Each status must be the
+       model's, and no descriptor may be accepted from the cycle after the
+       setup phase of the write to the cycle in which it completes
+     - ``descorder_burst``
+   * - AW and W apart
+     - A FILL, a two-beat host write into its destination and a COPY of that
+       destination are sent with AWVALID raised one or three cycles after
+       WVALID, WVALID raised after AWVALID, or both together. They meet a
+       CTX_ENABLE write launched among them, and in a second pass a
+       CTX_ENABLE write held by a descriptor that waits behind host write
+       pieces whose B the vault keeps for 150 cycles. That write must not
+       complete before the release. The first W beat of every burst must be
+       accepted together with its AW, no descriptor may be accepted while a
+       write is held, and the statuses and the final image must match the
+       model
+     - ``descorder_skew``
    * - record write errors
      - The ring holds 32 records (RING_SIZE 5) and the vault answers every
        write to ring sectors 1 and 3 with SLVERR or DECERR, under 100 short

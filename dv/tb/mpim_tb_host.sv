@@ -46,6 +46,8 @@ module mpim_tb_host
   int unsigned write_beat;
   bit write_aw_done;
   int unsigned write_gap;
+  int unsigned aw_lag;
+  int unsigned w_lag;
   int unsigned read_gap;
   tb_random write_random = stream_random(StreamHostWrite);
   tb_random read_random = stream_random(StreamHostRead);
@@ -148,6 +150,8 @@ module mpim_tb_host
       s_axi_wvalid  <= 1'b0;
       write_current = null;
       write_gap = 0;
+      aw_lag = 0;
+      w_lag = 0;
     end else begin
       automatic bit aw_held = s_axi_awvalid && !s_axi_awready;
       automatic bit w_held = s_axi_wvalid && !s_axi_wready;
@@ -161,21 +165,32 @@ module mpim_tb_host
         write_current = write_queue.pop_front();
         write_aw_done = 1'b0;
         write_beat = 0;
-        s_axi_awvalid <= 1'b1;
+        aw_lag = write_current.aw_lag;
+        w_lag = write_current.w_lag;
+        s_axi_awvalid <= aw_lag == 0;
         aw_txn <= write_current;
         s_axi_awid <= write_current.id;
         s_axi_awaddr <= write_current.addr;
         s_axi_awlen <= write_current.len;
         s_axi_awsize <= write_current.size;
         s_axi_awburst <= write_current.burst;
-        s_axi_wvalid <= 1'b1;
+        s_axi_wvalid <= w_lag == 0;
         s_axi_wdata <= write_current.wdata[0];
         s_axi_wstrb <= write_current.wstrb[0];
         s_axi_wlast <= write_current.len == 0;
         write_gap = gap(write_random);
       end else begin
-        if (!aw_held) s_axi_awvalid <= 1'b0;
-        if (!w_held) begin
+        // a lagging aw or first w beat comes up when its lag runs out
+        if (aw_lag > 0) begin
+          aw_lag--;
+          s_axi_awvalid <= aw_lag == 0;
+        end else if (!aw_held) begin
+          s_axi_awvalid <= 1'b0;
+        end
+        if (w_lag > 0) begin
+          w_lag--;
+          s_axi_wvalid <= w_lag == 0;
+        end else if (!w_held) begin
           if (write_current != null && write_beat > 0 && write_beat <= write_current.len &&
               write_gap == 0) begin
             s_axi_wvalid <= 1'b1;

@@ -220,6 +220,8 @@ package mpim_tb_pkg;
     logic [1:0] burst;
     logic [511:0] wdata[$];
     logic [63:0] wstrb[$];
+    int unsigned aw_lag;
+    int unsigned w_lag;
     bit legal;
     bit expect_error;
     bit beat_error[$];

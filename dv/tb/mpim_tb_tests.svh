@@ -870,3 +870,5 @@ endtask
 `MPIM_TB_TEST(ring_full_hold)
 `MPIM_TB_TEST(ctx_disabled_overlap)
 `MPIM_TB_TEST(cancel_then_write)
+
+`include "mpim_tb_tests_descorder.svh"
