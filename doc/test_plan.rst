@@ -556,8 +556,9 @@ the offsets it reached and fails when they do not span both sides.
        setup phase of the write to the cycle in which it completes
      - ``descorder_burst``
    * - AW and W apart
-     - A FILL, a two-beat host write into its destination and a COPY of that
-       destination are sent with AWVALID raised one or three cycles after
+     - A FILL, a two-beat host write into its destination, an aperture write
+       with a partial strobe and a COPY of that destination are sent with
+       AWVALID raised one or three cycles after
        WVALID, WVALID raised after AWVALID, or both together. They meet a
        CTX_ENABLE write launched among them, and in a second pass a
        CTX_ENABLE write held by a descriptor that waits behind host write

@@ -4,16 +4,22 @@ localparam int DescorderFirstOffset = -3;
 localparam int DescorderLastOffset = 10;
 localparam int unsigned DescorderHoldCycles = 150;
 
+// a descriptor counts for BUSY from this many cycles after its AW handshake, and a held APB write
+// stops every aperture write (1) or descriptors only (0)
+localparam int DescorderBusyFrom = 0;
+localparam bit DescorderHoldAperture = 1'b0;
+
 // port checks
 bit descorder_checks;
 bit descorder_w_open;
 longint unsigned descorder_descriptor_cycles[$];
+longint unsigned descorder_aperture_cycles[$];
 bit descorder_hold_open;
 longint unsigned descorder_hold_setup;
 longint unsigned descorder_hold_done;
 int unsigned descorder_hold_waits_most;
 
-// cycles of a descriptor (0) or another write (1) with w up and aw not (0) or the reverse (1)
+// cycles of an aperture write (0) or another write (1) with w up and aw not (0) or the reverse (1)
 int unsigned descorder_apart_cycles[2][2];
 
 // status polls and record acknowledgements
@@ -36,10 +42,12 @@ always @(posedge clk_i) begin
     descorder_hold_open = 1'b0;
     foreach (descorder_record_slots[port]) descorder_record_slots[port].delete();
   end else begin
-    if (s_axi_awvalid && s_axi_awready && in_aperture(s_axi_awaddr) && s_axi_awlen == 0 &&
-        s_axi_awsize == 3'd6 && s_axi_awburst == 2'b01 && s_axi_awaddr[5:0] == 0 &&
-        s_axi_wstrb == '1)
-      descorder_descriptor_cycles.push_back(cycle);
+    if (s_axi_awvalid && s_axi_awready && in_aperture(s_axi_awaddr)) begin
+      if (s_axi_awlen == 0 && s_axi_awsize == 3'd6 && s_axi_awburst == 2'b01 &&
+          s_axi_awaddr[5:0] == 0 && s_axi_wstrb == '1)
+        descorder_descriptor_cycles.push_back(cycle);
+      else descorder_aperture_cycles.push_back(cycle);
+    end
 
     if (!descorder_w_open && s_axi_wvalid != s_axi_awvalid)
       descorder_apart_cycles[!in_aperture(s_axi_awaddr)][s_axi_awvalid]++;
@@ -68,6 +76,12 @@ always @(posedge clk_i) begin
             descorder_descriptor_cycles[i] <= cycle)
           tb_error($sformatf("descriptor accepted at %0d, inside apb write %03h set up at %0d and completed at %0d",
                              descorder_descriptor_cycles[i], paddr, descorder_hold_setup, cycle));
+      if (descorder_checks && !pslverr && DescorderHoldAperture)
+        foreach (descorder_aperture_cycles[i])
+        if (descorder_aperture_cycles[i] > descorder_hold_setup &&
+            descorder_aperture_cycles[i] <= cycle)
+          tb_error($sformatf("aperture write accepted at %0d, inside apb write %03h set up at %0d and completed at %0d",
+                             descorder_aperture_cycles[i], paddr, descorder_hold_setup, cycle));
     end
 
     if (descorder_polling && psel && penable && pready && !pwrite && paddr == 12'(RegStatus))
@@ -123,14 +137,15 @@ function automatic host_txn descorder_send(logic [511:0] desc, int unsigned aw_l
 endfunction
 
 function automatic host_txn descorder_write(logic [39:0] addr, int unsigned beats,
-                                            int unsigned aw_lag = 0, int unsigned w_lag = 0);
+                                            int unsigned aw_lag = 0, int unsigned w_lag = 0,
+                                            bit partial = 1'b0);
   logic [511:0] data[$];
   logic [ 63:0] strb[$];
   host_txn txn;
   for (int unsigned beat = 0; beat < beats; beat++) begin
     data.push_back({random64(), random64(), random64(), random64(), random64(), random64(),
                     random64(), random64()});
-    strb.push_back($urandom % 2 ? '1 : random64());
+    strb.push_back($urandom % 2 && !partial ? '1 : random64() & ~64'h1);
   end
   txn = host.write(addr, data, strb, DescorderWriteId);
   txn.aw_lag = aw_lag;
@@ -224,13 +239,15 @@ task automatic descorder_check_polls(string label, longint unsigned accepts[$], 
       tb_error($sformatf("%s: record of descriptor %0d never counted", label, i));
     if (accepts[i] < first) first = accepts[i];
   end
+  first += DescorderBusyFrom;
 
   foreach (descorder_polls[poll]) begin
     bit busy = descorder_polls[poll][1];
     bit need_busy = 1'b0;
     int offset = int'(poll) - int'(origin);
     if (busy) last_busy = poll;
-    foreach (accepts[i]) if (poll >= accepts[i] && poll <= counted[i]) need_busy = 1'b1;
+    foreach (accepts[i])
+    if (poll >= accepts[i] + DescorderBusyFrom && poll <= counted[i]) need_busy = 1'b1;
     if (!need_busy && poll >= first) continue;
     if (offset >= DescorderFirstOffset && offset <= DescorderLastOffset)
       covered[offset] = covered.exists(offset) ? covered[offset] + 1 : 1;
@@ -499,6 +516,7 @@ task automatic descorder_skew_items(int unsigned aw_lag, int unsigned w_lag, log
                                        0, 4'd5);
   txns.push_back(descorder_send(fill, aw_lag, w_lag));
   void'(descorder_write(dst + 40'(64 * ($urandom % 3)), 2, aw_lag, w_lag));
+  void'(descorder_write(ApertureBase + 40'h40, 1, aw_lag, w_lag, 1'b1));
   txns.push_back(descorder_send(copy, aw_lag, w_lag));
 endtask
 
@@ -601,7 +619,7 @@ task automatic test_descorder_skew();
            descorder_hold_waits_most);
   for (int other = 0; other < 2; other++)
     for (int aw_first = 0; aw_first < 2; aw_first++) begin
-      string kind = other ? "write" : "descriptor";
+      string kind = other ? "write" : "aperture write";
       string channel = aw_first ? "aw" : "w";
       $display("%s with %s first: %0d cycles", kind, channel,
                descorder_apart_cycles[other][aw_first]);
