@@ -116,7 +116,9 @@ with different IDs can interleave.
 Read data returns through a buffer of ``HostReturnGranules`` granules of
 64 bytes (256 granules, 16 KiB, by default). A sector piece of ``S`` bytes
 holds ``S / 64`` granules from the cycle in which it is offered to its
-vault port until its last host beat leaves. Pieces take their granules in
+vault port. Each granule is free again once its host beat has moved to the
+three-beat R output queue, so up to three beats that wait for RREADY are
+held beside the granules. Pieces take their granules in
 the order in which they are issued, so a read longer than the buffer
 streams through it. At most 128 read bursts are in flight. Reads of
 ``S`` bytes within one sector therefore reach at most
@@ -697,9 +699,10 @@ Registers
 The registers are 32 bits wide at word addresses. An access to an
 unmapped or unaligned address, or a write with PSTRB other than 0xF, gets
 PSLVERR and changes nothing. A write to a read-only register is ignored
-without an error. Reserved bits read as zero. PREADY is high in every
-access phase, except for the writes held for descriptor ordering (see the
-end of this section).
+without an error. Reserved bits read as zero. A read returns the value
+that the register holds in the cycle of its setup phase. PREADY is high in
+every access phase, except for the writes held for descriptor ordering
+(see the end of this section).
 
 ======= ================= ====== ========================= ===========================================
 Offset  Name              Access Reset                     Fields

@@ -577,13 +577,14 @@ the offsets it reached and fails when they do not span both sides.
      - STATUS is read back to back, one read in three cycles, while a FILL,
        a zero-length COPY, an INVALID descriptor and a FILL of a disabled
        context are each accepted alone. The launch is moved until reads
-       complete at every offset from three cycles before to ten cycles
+       are set up at every offset from three cycles before to ten cycles
        after the acceptance. A FILL is also accepted from three cycles
        before to three cycles after the B handshake of the record ahead of
        it, which the vault keeps until then. BUSY must be clear in every read
-       before the first acceptance of a round and set in every read from an
-       acceptance, its own cycle included, to the B handshake of its record
-       write, where a record counts once every older one is acknowledged.
+       set up before the first acceptance of a round and set in every read
+       set up from the cycle after an acceptance to the B handshake of its
+       record write, where a record counts once every older one is
+       acknowledged.
        The test prints the reads and the errors at each offset
      - ``descorder_busy``
    * - APB writes between back-to-back descriptors

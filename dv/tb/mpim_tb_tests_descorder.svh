@@ -6,8 +6,8 @@ localparam int unsigned DescorderHoldCycles = 150;
 
 // a descriptor counts for BUSY from this many cycles after its AW handshake, and a held APB write
 // stops every aperture write (1) or descriptors only (0)
-localparam int DescorderBusyFrom = 0;
-localparam bit DescorderHoldAperture = 1'b0;
+localparam int DescorderBusyFrom = 1;
+localparam bit DescorderHoldAperture = 1'b1;
 
 // port checks
 bit descorder_checks;
@@ -22,8 +22,9 @@ int unsigned descorder_hold_waits_most;
 // cycles of an aperture write (0) or another write (1) with w up and aw not (0) or the reverse (1)
 int unsigned descorder_apart_cycles[2][2];
 
-// status polls and record acknowledgements
+// status polls, keyed by the cycle of their setup phase, whose state a read returns
 bit descorder_polling;
+longint unsigned descorder_poll_setup;
 logic [31:0] descorder_polls[longint unsigned];
 int unsigned descorder_record_slots[NumPorts][$];
 int unsigned descorder_slot_laps[int unsigned];
@@ -84,8 +85,9 @@ always @(posedge clk_i) begin
                              descorder_aperture_cycles[i], paddr, descorder_hold_setup, cycle));
     end
 
+    if (psel && !penable) descorder_poll_setup = cycle;
     if (descorder_polling && psel && penable && pready && !pwrite && paddr == 12'(RegStatus))
-      descorder_polls[cycle] = prdata;
+      descorder_polls[descorder_poll_setup] = prdata;
 
     // a record is counted once it and every older record are acknowledged
     for (int port = 0; port < NumPorts; port++) begin
@@ -256,7 +258,7 @@ task automatic descorder_check_polls(string label, longint unsigned accepts[$], 
       descorder_poll_wrong[offset] = descorder_poll_wrong.exists(offset) ?
           descorder_poll_wrong[offset] + 1 : 1;
       if (wrong == 1)
-        tb_error($sformatf("%s: STATUS %h at cycle %0d (%0d from the acceptance at %0d), BUSY expected %0d",
+        tb_error($sformatf("%s: STATUS %h set up at cycle %0d (%0d from the acceptance at %0d), BUSY expected %0d",
                            label, descorder_polls[poll], poll, offset, origin, need_busy));
     end
   end
