@@ -279,10 +279,10 @@ module mpim_host_rbuf
     end
   end
 
-  // A launched granule stays busy only until the launch, but its count, owner and ready mark
-  // are cleared one cycle later so that the launch drives few flops. It is kept out of the
-  // ready candidates in that cycle. No fill or issue can reach it before the clear, because
-  // its piece is complete and a new piece issues no earlier than one cycle after it reserves.
+  // A launched granule's busy bit clears at the launch, but its count, owner and ready mark
+  // clear one cycle later, so that the launch drives few flops. It is kept out of the ready
+  // candidates in that cycle. No fill or issue can reach it before the clear, because its
+  // piece is complete and a new piece issues no earlier than one cycle after it reserves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gran_clear_q <= '0;
