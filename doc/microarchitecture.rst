@@ -606,8 +606,8 @@ pieces.
 A write is accepted with its first W beat and its data goes to an eight-beat
 buffer. A write outside the command aperture waits for room in that
 buffer even when it is illegal and its data is dropped, so that AWREADY
-and WREADY do not wait for the legality check. A write without a wait issues its sector pieces from the write
-issue stage in address order. A write with a wait is walked there one
+and WREADY do not wait for the legality check. A write without a wait
+issues its sector pieces from the write issue stage in address order. A write with a wait is walked there one
 piece at a time. While it is walked, the write compares of the hazard
 filter take the sector of the current piece in place of the accept head,
 and only the hits that the whole write waits for are kept. A piece without
@@ -698,8 +698,8 @@ while a burst has already taken the granules before it. The next granule of
 a burst can therefore still belong to another read. Each granule records
 the burst whose piece issued on it, from that issue until the cycle after
 its host beat leaves. The target launches a granule, cuts through to it or
-marks it ready for its burst only while that burst owns it. To the target, a granule of
-another burst holds no vault beats, and it does not keep the owner of that
+marks it ready for its burst only while that burst owns it. To the
+target, a granule of another burst holds no vault beats, and it does not keep the owner of that
 granule from being chosen. A burst that gives up the target before its
 next granule is its own is marked ready when the piece that takes that
 granule issues.
@@ -736,7 +736,8 @@ accept stages, so it is high from the cycle after a descriptor's
 handshake until one cycle after the descriptor leaves the third stage.
 ``mpim_regs`` sets ``regs_host_desc_hold`` at the end of the setup phase
 of a write that the accept checks read, and holds PREADY low while
-``seq_regs_unchecked`` is high, so the region compare two stages after the hand-off, the context
+``seq_regs_unchecked`` is high, so the region compare two stages after
+the hand-off, the context
 check and cancel mode all see one register state per descriptor. A halt
 clear therefore never meets a descriptor in the accept pipeline.
 STATUS.BUSY is the OR of a non-zero queue count, ``host_seq_desc_open``

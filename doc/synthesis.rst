@@ -50,66 +50,50 @@ once per port.
 ======================= ========= ======== ========================================
 Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
+``mpim_host_port``      580,517   -86.1    host AR into the wait bits of the read
+                                           issue order (input to register)
 ``mpim_vault_port``     16,515    +319.4   vault R ID to the host port's piece
 (one of 32)                                (input to output)
-``mpim_host_port``      585,746   -302.6   the return buffer's target burst
-                                           through the granule owner compare
-                                           to the next target granule
-``mpim_regs``           38,216    +548.3   APB address into the region table
-``mpim_sequencer``      160,195   +127.3   a vault port's record ready into the
-                                           release pointer, before the writeback
-                                           busy mask of the flush
+``mpim_regs``           38,304    +506.1   ``seq_regs_unchecked`` to PSLVERR
+                                           (input to output)
+``mpim_sequencer``      164,651   +143.7   a vault port's record ready into the
+                                           record loader
 ``mpim_writeback``      1,129,987 +153.5   command table into a walker's
-                                           open-write count, before the reads
-                                           ahead of the release
+                                           open-write count
 ``mpim_fetch_walker``   25,452    +248.5   entry run flag to the walker's tag
-(one of 32)                                claim (input to output), with its read
-                                           side in ``mpim_fetch_reads``
+(one of 32)                                claim (input to output)
 ``mpim_fetch``          871,663   +52.7    a walker's key into the oldest-command
-                                           tree, before the lane-link change and
-                                           the split of the walker
+                                           tree
 ``mpim_opbuf_bank``     64,609    +131.4   a B reader's beat mapping (lane read
 (one of 32)                                key) to a writeback read ready
                                            (input to output)
 ``mpim_lanes_fma``      44,220    +334.8   operand B into the first stage of the
 (one of 32)                                low-half datapath
-``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum,
-                                           before the conflict-free lane access
+``mpim_lanes``          2,008,539 +104.6   a slice's opcode into the ALU sum
 ``mpim_opbuf``          2,726,348 -430.2   a lane result-write request through a
                                            bank to a lane read ready (input to
-                                           output), before the conflict-free
-                                           lane access
+                                           output)
 ======================= ========= ======== ========================================
 
-Rows marked "before" were run on the RTL before the named change of the
-last round of work and have not been rerun on the landed RTL. The
-integer-and-move units, run with ``FpEnable = 0``, give ``mpim_regs``
-38,603 cells at +548.8 ps, ``mpim_lanes`` 568,534 cells at +115.3 ps and
-``mpim_sequencer`` 158,826 cells at +85.2 ps (before the writeback busy
-mask).
+The host port row comes from the RTL of this release. Its total negative
+slack is -9,370 ps, all of it on paths from host AR into the read issue
+order. Host W data reaches the pending descriptor destinations with
++3.2 ps, host AW reaches AWREADY with +311.0 ps and WREADY with +305.2 ps,
+and no path from an input to an output fails. The ``mpim_regs`` row is
+from this release's RTL, and the ``mpim_sequencer`` row from the RTL
+before the OR of ``host_seq_desc_open`` into ``seq_regs_unchecked``.
 
-The lanes' done pointer took the sequencer's head in the cycle it moved
-(-66.8 ps into the done pointer), and the head is now taken one cycle
-late.
-
-The buffer no longer grants lane accesses. The lanes place them without
-clashes, the buffer registers them on their way to the banks, and no lane
-ready exists, so the -430.2 ps path of the earlier run is gone from the
-RTL. The whole-buffer and lanes runs have not been repeated on this RTL,
-so the two rows above are from the earlier RTL. A bank run of the same
-change before the fill claim failed by 340.1 ps from the flush input
-through the fill's flush kill to the writeback read ready. The writeback
-now gives way to the fill head's claim, which leaves out the kill. Earlier
-bank runs missed by 0.3 ps on the link request into the slot map's valid
-bits and by 142.0 ps on the link request into the free count, both input
-to register. The link check now reads a copy of the request registered
-with the map read, and the bank meets timing with 131.4 ps to spare, its
-worst path running from a B reader's beat mapping to a writeback read
-ready. In the earlier trial of registered lane readies the writeback
-read ready of the whole buffer was left at -185.9 ps, and that path is not
-changed here, so it is expected to remain.
+The other rows come from earlier RTL and have not been run again:
+``mpim_writeback`` before the reads ahead of the release,
+``mpim_fetch`` before the lane-link change and the split of the walker,
+``mpim_lanes`` and ``mpim_opbuf`` before the conflict-free lane access.
+The buffer no longer grants lane accesses and has no lane ready, so the
+path of the ``mpim_opbuf`` row is gone from the RTL, but the whole buffer
+has not been timed since. The integer-and-move units, run with
+``FpEnable = 0`` on earlier RTL, give ``mpim_regs`` 38,603 cells at
++548.8 ps, ``mpim_lanes`` 568,534 cells at +115.3 ps and
+``mpim_sequencer`` 158,826 cells at +85.2 ps.
 
 The block runs of both builds have not been completed. The whole-buffer
-run reads 2.4 million cells and takes about 50 minutes of synthesis, and
-the lanes run about the same, so the block runs were left for a machine
-with no other jobs.
+run reads 2.4 million cells and takes about 50 minutes of synthesis, the
+lanes run about the same, and the host port 40 minutes.

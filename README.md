@@ -68,9 +68,10 @@ What the current RTL does, as exercised by the tests listed below:
   integer-and-move build), CONTEXT_DISABLED and REGION_FAULT against a
   64-entry region table, cancellation after a fault until HALT_CLEAR,
   SLVERR refusal when the 32-entry queue is full. A descriptor is ordered
-  against HALT_CLEAR, CTX_ENABLE and region-table writes, and counts for
-  STATUS.BUSY, from the host port's acceptance: such an APB write is held
-  with PREADY low until the descriptors accepted before it are checked.
+  against HALT_CLEAR, CTX_ENABLE and region-table writes from the host
+  port's acceptance, and counts for STATUS.BUSY from the cycle after it.
+  Such an APB write is held with PREADY low until the descriptors accepted
+  before it are checked, and the command aperture takes no write meanwhile.
 - Precise faults: READ_ERROR names the failing sector of lowest offset,
   source A when both fail at that offset.
   Slots of a command cancelled or faulted in flight are flushed once its
@@ -204,10 +205,10 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 585,746 | -302.6 | the return buffer's target burst through the granule owner compare to the target's next granule, beat count and address (26 logic levels, register to register); a descriptor's AW into the descriptor-open output misses by 22.4 ps (input to output) | `make synth-mpim_host_port` |
+| `mpim_host_port` | 580,517 | -86.1 | host AR into the wait bits of the read issue order (input to register), total negative slack -9,370 ps; register to register +28.5, no failing path from an input to an output | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
-| `mpim_sequencer` | 160,195 | +127.3 | a vault port's record ready into the release pointer, before the writeback busy mask of the flush and the split of the release frontier | `make synth-mpim_sequencer` |
-| `mpim_regs` | 38,216 | +548.3 | APB address into the region table | `make synth-mpim_regs` |
+| `mpim_sequencer` | 164,651 | +143.7 | a vault port's record ready into the record loader, before the OR of the descriptor-open flag into `seq_regs_unchecked` | `make synth-mpim_sequencer` |
+| `mpim_regs` | 38,304 | +506.1 | `seq_regs_unchecked` to PSLVERR (input to output) | `make synth-mpim_regs` |
 | `mpim_fetch_walker` (one of 32) | 25,452 | +248.5 | entry run flag to the tag claim (input to output), with source B links | `make synth-mpim_fetch_walker` |
 | `mpim_fetch` | 871,663 | +52.7 | a walker's key into the oldest-command tree, before the lane-link change and the split of the walker's read side | `make synth-mpim_fetch` |
 | `mpim_opbuf_bank` (one of 32) | 64,609 | +131.4 | a B reader's beat mapping (lane read key) to a writeback read ready (input to output) | `make synth-mpim_opbuf_bank` |
@@ -311,21 +312,18 @@ tests are also listed in `dv/tests/known_issues.txt`.
   slots, all still behind the sector's own reads, so it was not kept.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
-- The host port misses timing (`make synth-mpim_host_port` on the RTL
-  that lands, 585,746 cells, -302.6 ps, total negative slack -158,171 ps,
-  against -174.2 ps before the granule owner record and the per-burst read
-  hold). The worst paths run from the return buffer's target burst through
-  the compare of every granule's owner with it to the target's next
-  granule, remaining beat count and address (26 to 28 logic levels). Host AW
-  into the write accept stage misses by 156.1 ps (input to register), and
-  host AW into the new descriptor-open output by 22.4 ps (input to output).
-  These need a pipeline stage in the return target and a registered
-  descriptor-open signal, which have not been designed.
+- The host port misses timing by 86.1 ps (`make synth-mpim_host_port`,
+  580,517 cells, total negative slack -9,370 ps). Every failing path runs
+  from host AR into the wait bits of the read issue order
+  (`mpim_host_order`), which link a read to the youngest older read of its
+  ID. Registering that link has not been designed. The return buffer and
+  the write acceptance have no failing path.
 - Synthesis is incomplete. The whole operand buffer, the lanes, the
   fetch, the writeback and the sequencer have not been synthesized on the
   RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
   `make synth-mpim_fetch`, `make synth-mpim_writeback`,
-  `make synth-mpim_sequencer`), so their rows in the table come from
+  `make synth-mpim_sequencer`, the last run before one OR gate on an
+  output), so their rows in the table come from
   earlier RTL, and whether the -430.2 ps path of the whole buffer is gone
   is not measured. One bank meets timing with 131.4 ps to spare and one
   fetch walker with 248.5 ps. The lanes' issue check is deeper since
@@ -370,7 +368,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
   range of a waiting write. `host_hold_pieces` does not reach the bound of
   four on purpose.
 - `mpim_top.sv` (642 lines, most of them declarations and port lists) and
-  `mpim_host_rbuf.sv` (672 lines) are past the 600-line guide.
+  `mpim_host_rbuf.sv` (745 lines) are past the 600-line guide.
 - CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
   RTL before this round's merge, `.ci/run` passed in 10,370 s with 10,535 s
   of processor time, so even with both cores busy throughout it needs
