@@ -154,32 +154,33 @@ and the tests in `doc/test_plan.rst`.
 
 The figures below were measured on the RTL that lands, except where a row
 says otherwise. The CI figures come from one run of `.ci/run` on a fresh
-clone of the landed RTL before its last documentation, known-issue and
-mutant-table changes, on eight cores shared with a layout and a synthesis
-run.
+clone of the landed RTL before its last documentation and mutant-table
+commits (line numbers only), on eight cores shared with other builds.
 
 | Result | Figure | Make target |
 |---|---|---|
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the four-port lines of the ci tier: 82 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
-| Coverage of the four-port runs, merged | 99.4% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
-| Full-size tests | 15 chosen lines on the RTL that lands: 12 pass (`target_lanes` 2 and 5, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1, 3 and 4 fail (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines of the ci tier: 110 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
+| Coverage of the four-port runs, merged | 99.5% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| Full-size tests | 15 chosen lines on the RTL before the retiming of the return buffer and the write acceptance (not rerun at full size since): 12 pass (`target_lanes` 2 and 5, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1, 3 and 4 fail (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
-| Mutants | 31 rows of deliberate test bugs. In the CI run of the whole table 27 were killed (M43 by `shared_source`, M44 by `counters_after_reset`, M46 by `lane_clash` among them), M20 was proved equivalent by eqy, and M12 and M21 are waived with their reasons. M45's line had moved with the per-burst read hold, so that run failed on it; the row now names the line that places a waiting read in its hold entry, with the same fault, and a run of the row alone killed it (`host_multi_id`). M17 left the table because the granule return buffer removed its logic, and M20 is placed on the line of `mpim_vault_port_tags` that now holds its flop | `make mutants` |
-| CI time | eight cores, shared with a layout and a synthesis run: lint 436 s, elab 279 s, formal 166 s, tests 1,128 s, mutants 1,317 s beside them; 1,317 s in all with 8,035 s of processor time. Two cores (`taskset -c 0,1`, on an RTL two rounds older, at load average 13 to 31 with swap in use): 10,370 s with 10,535 s of processor time, over the one-hour aim even on processor time alone. The two-core time of the landed RTL is not known | `.ci/run` |
+| Mutants | 31 rows of deliberate test bugs. In the CI run of the whole table 28 were killed, M20 was proved equivalent by eqy, and M12 and M21 are waived with their reasons | `make mutants` |
+| CI time | eight cores, shared with other builds: lint 460 s, elab 300 s, formal 171 s, tests 1,485 s, mutants 1,543 s beside them; 1,543 s in all with 9,115 s of processor time. Two cores (`taskset -c 0,1`, on an RTL three rounds older, at load average 13 to 31 with swap in use): 10,370 s with 10,535 s of processor time, over the one-hour aim even on processor time alone. The two-core time of the landed RTL is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 | Layout of one vault port | 25,591 cells, 3,014 um2, no router DRC violation, every net routed; worst slack WC setup +67.6 ps, WC hold +68.9 ps, BC setup +409.1 ps, BC hold +3.2 ps (29 min, 6.7 GB on four threads) | `make pnr UNIT=mpim_vault_port` |
 
 The four performance targets of `doc/interface.rst` were measured by the
-top-level tests at full size (`make test-full` lines) on the RTL that
-lands, except where a row says otherwise. LANES_ACTIVE counts one cycle
-per sector that enters the lanes. Each missed target is in the known issues.
+top-level tests at full size (`make test-full` lines) on the RTL before the
+retiming of the return buffer and the write acceptance, except where a row
+says otherwise. The full-size lines have not been run on the RTL that
+lands. LANES_ACTIVE counts one cycle per sector that enters the lanes.
+Each missed target is in the known issues.
 
 | Target | Figure | Limit | Test |
 |---|---|---|---|
@@ -187,6 +188,7 @@ per sector that enters the lanes. Each missed target is in the known issues.
 | The same with 8 KiB aligned operands | 93.4% and 93.3% (1,536 sectors in 1,643 and 1,645 cycles) | at least 90% | `target_lanes` seeds 2 and 5 |
 | Vault data-beat slots carrying data, 16 KiB copy stream | 88.6% (78.7% to the last record) | at least 85% | `target_copy` |
 | Added latency of a host read with no hazard, idle and behind a held read | 3 cycles (2 + 0 + 1) at full size, on the RTL before the per-burst read hold; 3 at four ports | at most 4 | `host_latency_phases` |
+| Added latency of idle host reads of 1, 2 and 8 beats at every 64-B offset of a sector, and with RREADY low until RVALID | 3 cycles at `intmove4` (vault latency 1 to 4 and 100 to 250); at `full4` with latency 20 to 80, 3 for 1 and 2 beats and up to 4 (mean 3.12) for 8 beats; not run at full size | at most 4 | `host_idle_latency` |
 | Added latency of a host read with no hazard, behind eight reads that wait for a command | 3 cycles, at full size and at four ports | at most 4 | `host_waiting_reads` |
 | Added latency of a host read with no hazard, under engine load | at full size, on the RTL before the per-burst read hold and the granule owners: up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`), up to 9 in `target_host_latency`; at four ports, where the load is heavier per port, up to 62, mean 9.12 (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
 | Added latency of a host read with no hazard, behind reads of other IDs | 3 cycles at four ports; up to 7, mean 4.0, at full size on the RTL before the per-burst read hold | at most 4 | `host_latency_phases` |
@@ -318,6 +320,16 @@ tests are also listed in `dv/tests/known_issues.txt`.
   (`mpim_host_order`), which link a read to the youngest older read of its
   ID. Registering that link has not been designed. The return buffer and
   the write acceptance have no failing path.
+- No full-size line has been run on the RTL that lands, so the full-size
+  figures of the targets and of the host tests come from the RTL before
+  the retiming of the return buffer and the write acceptance, and the new
+  full-tier lines (`host_burst_cut_through`, `host_return_reverse`,
+  `host_return_wrap`, `host_idle_latency` and `descorder_host` at full
+  size) have never run. A return target that picks a waiting burst loads
+  that granule's fill in the next cycle, in which it neither reads the RAM
+  nor gives way, so a first beat arriving in exactly that cycle loses its
+  cut-through. The latency tests show no change, but no test aims at that
+  cycle.
 - Synthesis is incomplete. The whole operand buffer, the lanes, the
   fetch, the writeback and the sequencer have not been synthesized on the
   RTL that lands (`make synth-mpim_opbuf`, `make synth-mpim_lanes`,
