@@ -319,7 +319,13 @@ tests are also listed in `dv/tests/known_issues.txt`.
   from host AR into the wait bits of the read issue order
   (`mpim_host_order`), which link a read to the youngest older read of its
   ID. Registering that link has not been designed. The return buffer and
-  the write acceptance have no failing path.
+  the write acceptance have no failing path. The host AR ID bits drive
+  every entry of the order table through chains of buffers whose depth
+  varies from one synthesis to the next, because the synthesis step
+  assumes that inputs arrive at time zero. Runs of nearly identical RTL
+  differed by up to about 100,000 ps of total negative slack, so a figure
+  of this table holds for the RTL it was run on, and a change of tens of
+  ps on one path cannot be judged from the total alone.
 - No full-size line has been run on the RTL that lands, so the full-size
   figures of the targets and of the host tests come from the RTL before
   the retiming of the return buffer and the write acceptance, and the new
