@@ -324,7 +324,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
   varies from one synthesis to the next, because the synthesis step
   assumes that inputs arrive at time zero. Runs of nearly identical RTL
   differed by up to about 100,000 ps of total negative slack, so a figure
-  of this table holds for the RTL it was run on, and a change of tens of
+  of the synthesis table holds for the RTL it was run on, and a change of tens of
   ps on one path cannot be judged from the total alone.
 - No full-size line has been run on the RTL that lands, so the full-size
   figures of the targets and of the host tests come from the RTL before
