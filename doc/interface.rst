@@ -650,7 +650,9 @@ and host reads use the tags that the engine does not hold. Lowering
 ENGINE_READ_TAGS below the number of engine reads outstanding only stops
 new engine reads, including reads whose tag was taken before the write and
 that have not yet been presented on AR. A read already presented on AR
-when the new value takes effect is not withdrawn. A new value applies to
+when the new value takes effect is not withdrawn, and one engine read per
+port that was then waiting for a free tag or behind a host piece may still
+be presented later. A new value applies to
 engine reads first presented on AR from the third cycle after the APB
 write completes. With ENGINE_READ_TAGS at 32, the engine can hold all 32
 tags of a port, host reads then wait for a tag, and the host targets below

@@ -115,9 +115,9 @@ module mpim_fetch_reads
     end
   end
 
-  // sector reads. A read whose tag was taken before ENGINE_READ_TAGS was lowered is first
-  // presented only once fewer reads than the new limit are out, so that lowering the limit
-  // bounds the reads at the vault from then on. A read already presented stays.
+  // sector reads. A read offered to the port stays offered until the port takes it, so after
+  // ENGINE_READ_TAGS is lowered one read per port that was waiting for a free tag or behind a
+  // host piece can still go out. Every later read waits until fewer than the new limit are out.
   engine_rreq_t ar_request;
   logic ar_queued;
   logic ar_open;
