@@ -722,6 +722,20 @@ fails when the figure misses the limit of ``interface.rst``.
        low until the read's first RVALID. The worst sum of each length and
        of the RREADY-low reads is checked against the limit of 4 cycles
      - ``host_idle_latency``
+   * - host read beside a streaming burst
+     - The same terms on an idle engine with RREADY high for a 256-B read
+       X (ID 1) of a whole sector on port 1 and a 64-B read Y (ID 2) at
+       the start of a sector on port 2, accepted one cycle after X. Each
+       sector is held at its vault and let go so that X's data is first
+       presented 39 cycles after X's AR and Y's ``d`` cycles after X's,
+       for ``d`` from -2 to 14, beats back to back. The sweep runs alone,
+       with a one-beat read Z (ID 3) on port 0, accepted one cycle before
+       X, whose data comes 160 cycles after X's, and with Z's data 10
+       cycles after Y's. The test fails when an AR or a first vault beat
+       misses its cycle. It prints the terms of X and Y and the cycles of
+       their R beats for every case, and checks the worst sum of X and Y
+       against the limit of 4 cycles
+     - ``host_return_interleave``
    * - host share on few ports
      - As ``target_host_share``, with host reads and writes aimed at two
        ports and queued independently at up to 0.4 beats per cycle per port
