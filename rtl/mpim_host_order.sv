@@ -40,13 +40,17 @@ module mpim_host_order
   logic [Entries-1:0][HostIdW-1:0] id_q;
   logic [Entries-1:0][IdxW-1:0] prev_q;
   logic [Entries-1:0][IdxW-1:0] issue_prev_q;
-  logic [Entries-1:0] id_match;
+  logic [Entries-1:0] alloc_entry;
+  logic [Entries-1:0] release_entry;
+  logic [Entries-1:0] issued_entry;
+  logic [Entries-1:0] id_equal;
   logic [Entries-1:0] tail_match;
   logic [Entries-1:0] issue_tail_match;
+  logic [Entries-1:0] issue_tail_pending;
   logic link_valid;
   logic [IdxW-1:0] link_idx;
-  logic issue_link_valid;
   logic [IdxW-1:0] issue_link_idx;
+  logic issue_link_wait;
   logic alloc_pieces;
 
   assign head_o = valid_q & ~wait_q;
@@ -65,28 +69,37 @@ module mpim_host_order
     end
   end
 
-  // youngest entry of the same id, and youngest of the same id with pieces, each skipped
-  // when it leaves in this cycle
+  // entry decodes
   always_comb begin
-    link_valid = 1'b0;
-    link_idx = '0;
-    issue_link_valid = 1'b0;
-    issue_link_idx = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      id_match[entry] = valid_q[entry] && (id_q[entry] == alloc_id_i) &&
-          !(release_i && (release_idx_i == IdxW'(entry)));
-      tail_match[entry] = id_match[entry] && tail_q[entry];
-      issue_tail_match[entry] = id_match[entry] && issue_tail_q[entry];
-      if (tail_match[entry]) begin
-        link_valid = 1'b1;
-        link_idx   = IdxW'(entry);
-      end
-      if (issue_tail_match[entry]) begin
-        issue_link_valid = 1'b1;
-        issue_link_idx   = IdxW'(entry);
-      end
+      alloc_entry[entry]   = alloc_i && (free_idx_o == IdxW'(entry));
+      release_entry[entry] = release_i && (release_idx_i == IdxW'(entry));
+      issued_entry[entry]  = issued_i && (issued_idx_i == IdxW'(entry));
     end
   end
+
+  // Links of the new entry, to the tail and the issue tail of its id, each skipped when it
+  // leaves in this cycle. An id has at most one of each among the valid entries, so every
+  // match vector is one-hot and its index is the or of the matching indices. This keeps
+  // alloc_id_i off any priority chain or index mux.
+  always_comb begin
+    link_idx = '0;
+    issue_link_idx = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      id_equal[entry] = id_q[entry] == alloc_id_i;
+      tail_match[entry] = id_equal[entry] && valid_q[entry] && tail_q[entry] &&
+          !release_entry[entry];
+      issue_tail_match[entry] = id_equal[entry] && valid_q[entry] && issue_tail_q[entry] &&
+          !release_entry[entry];
+      issue_tail_pending[entry] = issue_tail_match[entry] && !issued_q[entry] &&
+          !issued_entry[entry];
+      link_idx = link_idx | ({IdxW{tail_match[entry]}} & IdxW'(entry));
+      issue_link_idx = issue_link_idx | ({IdxW{issue_tail_match[entry]}} & IdxW'(entry));
+    end
+  end
+
+  assign link_valid = |tail_match;
+  assign issue_link_wait = |issue_tail_pending;
 
   // Issue order within an id, so that a read never takes return space ahead of an older
   // read of its id that is still held. Entries without pieces stay out of this chain,
@@ -117,20 +130,19 @@ module mpim_host_order
       issue_wait_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
-        if (alloc_i && (free_idx_o == IdxW'(entry))) begin
+        if (alloc_entry[entry]) begin
           valid_q[entry] <= 1'b1;
           tail_q[entry] <= 1'b1;
           wait_q[entry] <= link_valid;
           issue_tail_q[entry] <= !alloc_issued_i;
           issued_q[entry] <= alloc_issued_i;
-          issue_wait_q[entry] <= alloc_pieces && issue_link_valid &&
-              !issued_q[issue_link_idx] && !(issued_i && (issued_idx_i == issue_link_idx));
+          issue_wait_q[entry] <= !alloc_issued_i && issue_link_wait;
         end else begin
           issue_wait_q[entry] <= issue_wait_d[entry];
-          if (issued_i && (issued_idx_i == IdxW'(entry))) begin
+          if (issued_entry[entry]) begin
             issued_q[entry] <= 1'b1;
           end
-          if (release_i && (release_idx_i == IdxW'(entry))) begin
+          if (release_entry[entry]) begin
             valid_q[entry] <= 1'b0;
           end
           if (alloc_i && tail_match[entry]) begin
@@ -150,7 +162,7 @@ module mpim_host_order
   // id and predecessors
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < Entries; entry++) begin
-      if (alloc_i && (free_idx_o == IdxW'(entry))) begin
+      if (alloc_entry[entry]) begin
         id_q[entry] <= alloc_id_i;
         prev_q[entry] <= link_idx;
         issue_prev_q[entry] <= issue_link_idx;
