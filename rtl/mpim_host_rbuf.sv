@@ -61,6 +61,9 @@ module mpim_host_rbuf
   // piece issued on it until its host beat leaves, and the next granule of every burst
   // that is the oldest of its id and not the target
   gran_t ring_head_q;
+  logic reserve_q;
+  gran_t reserve_gran_q;
+  logic [2:0] reserve_count_q;
   logic [Granules-1:0] gran_busy_q;
   logic [Granules-1:0][1:0] gran_count_q;
   logic [Granules-1:0] gran_err_q;
@@ -261,16 +264,34 @@ module mpim_host_rbuf
 
   assign ring_head_o = ring_head_q;
 
+  // A reservation marks its granules busy one cycle after the head moves, so that the late
+  // reserve from the vault port handshake meets only the head adder. The room test looks
+  // ahead of the head, and a granule is launched no earlier than two cycles after it is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_head_q <= '0;
-      gran_busy_q <= '0;
+      reserve_q <= 1'b0;
     end else begin
+      reserve_q <= reserve_i;
       if (reserve_i) begin
         ring_head_q <= ring_head_q + GranW'(reserve_count_i);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reserve_i) begin
+      reserve_gran_q  <= ring_head_q;
+      reserve_count_q <= reserve_count_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gran_busy_q <= '0;
+    end else begin
       for (int granule = 0; granule < Granules; granule++) begin
-        if (reserve_i && (GranW'(granule - int'(ring_head_q)) < GranW'(reserve_count_i))) begin
+        if (reserve_q && (GranW'(granule - int'(reserve_gran_q)) < GranW'(reserve_count_q))) begin
           gran_busy_q[granule] <= 1'b1;
         end else if (launch_free && (tgt_gran_q == GranW'(granule))) begin
           gran_busy_q[granule] <= 1'b0;
