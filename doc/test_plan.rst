@@ -181,6 +181,43 @@ Main path
        beat leaves. It prints those counts and the most granules of
        pieces offered and not yet answered in full
      - ``host_return_wrap``
+   * - return shared across IDs
+     - A long read X of 1, 2, 4, 8, 16 or 64 beats from a sector start and
+       a short read Y of another ID, 1 or 2 beats inside one sector on
+       another port than X's first, on an idle engine with RREADY high.
+       Every piece is held at its vault until all are presented on AR.
+       X's pieces are then let go at t0 and Y's at t0 + d, for d from -3 to
+       3 cycles past the end of X's stream (the busiest port's vault beats
+       at the rate, or X's host beats if that is longer). Each port
+       presents a new beat at most once per period, which is 1, 2 or 3
+       cycles or drawn from 1 to 4 for every beat, and sends the pieces
+       of one read in address order. Y's AR is sent once X's pieces are
+       at their ports, so that Y's request term is that of an idle host
+       port. The added latency of X and of Y is taken as in
+       ``target_host_latency``, every case prints its terms and the cycle
+       of each read's last needed beat from t0, and every group of cases
+       prints ``MEASURE host_return_share`` with its count, mean and
+       worst. The test fails with one error naming the worst read if any
+       read gains more than 4 cycles. The other parts of the test are
+       two long reads of 4 to 64 beats and different IDs, starting on two
+       ports up to 2 cycles apart, with a short read let go from 2 cycles
+       after the later one (``pair``), rounds of 5 to 10 reads of 1 to 64
+       beats on many IDs, a quarter of them sharing an ID with an earlier
+       read of the round and each port at a rate of its own (``mix``),
+       and the order of the problem report, with Y's AR in the cycle after
+       X's and d of 0, 1 and 16 cycles past X's stream (``order``). In
+       ``mix`` every read with an ID of its own in the round is measured,
+       and those reads are let go 4 to 8 cycles apart, so that at most two
+       of their first beats can meet. The ``rready`` line runs the other
+       parts with RREADY high in 70% of cycles and checks only the data,
+       ID, RLAST and per-ID order of every beat, which every line checks.
+       ``+SHARE`` names the part, ``+SHARE_X``, ``+SHARE_RATE`` (0 for the
+       drawn period) and ``+SHARE_Y`` limit the sweep to the listed values,
+       ``+SHARE_STRIDE`` sets the step of d and ``+SHARE_ROUNDS`` the
+       rounds of ``pair`` and ``mix``. Each four-port line of the ``ci``
+       tier runs one slice of the sweep, and the ``full`` tier runs every
+       d at four ports and the whole sweep in steps of 2 at full size
+     - ``host_return_share``
    * - copy and fill
      - COPY and FILL of every length class, partial last sectors, zero length
      - ``copy``, ``fill``, ``partial``, ``zero_length``

@@ -849,6 +849,9 @@ bit test_found;
 `MPIM_TB_TEST(host_return_wrap)
 `MPIM_TB_TEST(host_idle_latency)
 
+`include "mpim_tb_tests_share.svh"
+`MPIM_TB_TEST(host_return_share)
+
 task automatic run_test();
   string reason;
   if (size_assumed(test_name, reason)) begin
