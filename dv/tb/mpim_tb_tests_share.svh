@@ -1,4 +1,4 @@
-// return share: short reads of other ids arriving while long reads stream from their vaults
+// return share sweep
 
 localparam int unsigned StreamShare = 48;
 localparam logic [39:0] ShareWindow = HostBase + 40'hA0_0000;
