@@ -852,6 +852,9 @@ bit test_found;
 `include "mpim_tb_tests_interleave.svh"
 `MPIM_TB_TEST(host_return_interleave)
 
+`include "mpim_tb_tests_share.svh"
+`MPIM_TB_TEST(host_return_share)
+
 task automatic run_test();
   string reason;
   if (size_assumed(test_name, reason)) begin
