@@ -192,6 +192,8 @@ Each missed target is in the known issues.
 | Added latency of a host read with no hazard, behind eight reads that wait for a command | 3 cycles, at full size and at four ports | at most 4 | `host_waiting_reads` |
 | Added latency of a host read with no hazard, under engine load | at full size, on the RTL before the per-burst read hold and the granule owners: up to 7 cycles, mean 3.53, 3 of 32 reads above 4 (`host_latency_phases`), up to 9 in `target_host_latency`; at four ports, where the load is heavier per port, up to 62, mean 9.12 (`host_latency_phases` on `intmove4`) | at most 4 | `host_latency_phases`, `target_host_latency` |
 | Added latency of a host read with no hazard, behind reads of other IDs | 3 cycles at four ports; up to 7, mean 4.0, at full size on the RTL before the per-burst read hold | at most 4 | `host_latency_phases` |
+| Added latency of a 1-beat host read beside a 4-beat burst of another ID that streams from its vault, with the data d = -2 to 14 cycles apart | the 1-beat read gains 3 3 13 11 10 9 8 7 7 7 3 3 3 3 3 3 3 (up to 8 at d 6 with a third read waiting), the burst gains up to 7 where the 1-beat read leaves first; the same at full size and at four ports in both builds | at most 4 | `host_return_interleave` |
+| Added latency of short host reads beside streaming bursts of 1 to 64 beats at vault rates of one beat per 1 to 4 cycles | at four ports, 58 of 202 reads above 4 (worst 11) beside bursts of up to 4 beats, up to 23 beside 8 and 16 beats, up to 112 beside 64 beats and up to 117 beside two bursts; at full size up to 92 over the whole sweep and up to 162 beside two 64-beat bursts | at most 4 | `host_return_share` |
 | Host share of a port's data beats, 64-B accesses over eight ports | 16.9% | at least 12.5% | `target_host_share` seed 1 |
 | Host share of a port's data beats, 256-B accesses over eight ports | 19.7% | at least 12.5% | `target_host_share` seed 2 |
 | Host share of a port's data beats, 64-B and 256-B accesses on two ports | 25.0% and 36.3%, on the RTL before this round's host changes | at least 12.5% | `target_host_share_ports` |
@@ -296,6 +298,29 @@ tests are also listed in `dv/tests/known_issues.txt`.
   size the same test gives 3 cycles idle and behind a held read, and up
   to 7 under load (mean 3.53) and behind other IDs (mean 4.0);
   `target_host_latency` gives up to 9 under load.
+- A host read of another ID waits behind a burst that streams through
+  the return target. A target that cuts through takes the low half of
+  each granule in one cycle and launches the beat in the next, so it is
+  never stalled and never gives way, while R is idle every second cycle.
+  A 1-beat read whose data is complete in the return buffer therefore
+  leaves only after the last beat of the burst and the pick, load and RAM
+  read that follow. Beside a 4-beat burst it gains up to 13 cycles, and
+  the burst gains 7 when the 1-beat read's data comes one cycle before its
+  own (`host_return_interleave`, at full size and at four ports, listed).
+  Beside longer bursts and at lower vault rates the figures grow with the
+  burst, up to 112 at four ports and 162 at full size
+  (`host_return_share`, listed). Two first beats that reach their ports
+  0 to 2 cycles apart give the later read 7 or 8 with no streaming at
+  all. When a short read's AR follows a long read's in the next cycle,
+  its request term grows with the long read's piece count (3 behind 8
+  beats, 5 behind 16, 17 behind 64), because the host port issues the
+  long read's pieces first. A return target that takes another burst at
+  every launch and gives way in every cycle it waits for data, with a
+  first beat kept one cycle at its skid head while the target takes its
+  own low half, met 4 cycles at every d of `host_return_interleave` on
+  `intmove4` in a trial, where `host_return_share` still found reads of up
+  to 40 cycles beside 64-beat bursts and up to 46 behind queued pieces, but its unit synthesis missed timing by 156 ps from the skid
+  heads through the arrival select into the target, so it was not taken.
 - The W-gap test fails at full size (`wgap`, 3 slots lost on vault 18)
   and at four ports with 2 KiB copies (`wgap` on `full4` with
   `+WGAP_BYTES=2048`, 32 slots lost on the RTL before the merge of this
