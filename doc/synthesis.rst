@@ -50,8 +50,8 @@ once per port.
 ======================= ========= ======== ========================================
 Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
-``mpim_host_port``      580,517   -86.1    host AR into the wait bits of the read
-                                           issue order (input to register)
+``mpim_host_port``      583,902   -19.5    vault AR ready into the return ring
+                                           head (input to register)
 ``mpim_vault_port``     16,515    +319.4   vault R ID to the host port's piece
 (one of 32)                                (input to output)
 ``mpim_regs``           38,304    +506.1   ``seq_regs_unchecked`` to PSLVERR
@@ -76,11 +76,10 @@ Unit                    Cells     Slack    Worst path
 ======================= ========= ======== ========================================
 
 The host port row comes from the RTL of this release. Its total negative
-slack is -9,370 ps, all of it on paths from host AR into the read issue
-order. Host W data reaches the pending descriptor destinations with
-+3.2 ps, host AW reaches AWREADY with +311.0 ps and WREADY with +305.2 ps,
-and no path from an input to an output fails. The ``mpim_regs`` row is
-from this release's RTL, and the ``mpim_sequencer`` row from the RTL
+slack is -19.5 ps, on the one path from a vault port's AR ready through
+the reservation count into the return ring head. Register to register
+paths have +18.7 ps, and no path from an input to an output fails. The
+``mpim_regs`` row is from this release's RTL, and the ``mpim_sequencer`` row from the RTL
 before the OR of ``host_seq_desc_open`` into ``seq_regs_unchecked``.
 
 The other rows come from earlier RTL and have not been run again:
@@ -96,4 +95,4 @@ has not been timed since. The integer-and-move units, run with
 
 The block runs of both builds have not been completed. The whole-buffer
 run reads 2.4 million cells and takes about 50 minutes of synthesis, the
-lanes run about the same, and the host port 40 minutes.
+lanes run about the same, and the host port 56 minutes.

@@ -162,15 +162,15 @@ commits (line numbers only), on eight cores shared with other builds.
 | Lint, both builds | no warning, no waiver without a reason | `make lint` |
 | Elaboration, both builds | no latch, undriven or multiply driven net, no loop | `make elab` |
 | Bounded proofs | 11 of 11 tasks pass: sequencer at depth 18 (progress at 32), vault port at depth 12; the engine tasks of `make formal-engine` are undecided (known issues) | `make formal` |
-| CI tests | model self-check, one seed of each unit testbench and the four-port lines of the ci tier: 110 passed, 9 failed, every failure listed (links to a result in another bank, and the four-port W-gap line) | `make test` |
-| Coverage of the four-port runs, merged | 99.5% of lines, 98.6% of branches, 123 of 123 cover points hit | `make coverage-report` |
+| CI tests | model self-check, one seed of each unit testbench and the four-port lines of the ci tier: 111 passed, 17 failed, every failure listed (links to a result in another bank, the four-port W-gap line, and the host reads beside streaming bursts of `host_return_interleave` and `host_return_share`) | `make test` |
+| Coverage of the four-port runs, merged | 99.5% of lines, 98.7% of branches, 123 of 123 cover points hit | `make coverage-report` |
 | Full-size tests | 15 chosen lines on the RTL before the retiming of the return buffer and the write acceptance (not rerun at full size since): 12 pass (`target_lanes` 2 and 5, `target_copy`, `target_host_share` 1 and 2, `passthrough`, `host_multi_id` and `host_return_laps` on both builds, `host_error_read_order` on `intmove`, `host_waiting_reads` on `full`) and `target_lanes` 1, 3 and 4 fail (listed). The other lines of the full tier were not run on this RTL | `make test-full` |
 | Sequencer testbench | about 4.8 million checks per seed, three configurations, three seeds each, with producer records checked field by field (small configuration, seed 1, on the landed RTL) | `make test-sequencer` |
 | Operand buffer testbench | two configurations, three seeds each, with clash-free lane requests, the writeback reservation behind lanes and fills, result links, and source B links read crossed and given back under the reader's key (all six runs pass on the landed RTL) | `make test-opbuf` |
 | FMA datapath testbench | one seed in CI: one million random binary64 and one million binary32-pair operations against C `fma`/`fmaf`, plus boundary values | `make test-fma` |
 | SoftFloat vectors | 498 directed binary32 and binary64 cases, each against softfloat's result and flags | `make test` (`fp_cases`) |
 | Mutants | 31 rows of deliberate test bugs. In the CI run of the whole table 28 were killed, M20 was proved equivalent by eqy, and M12 and M21 are waived with their reasons | `make mutants` |
-| CI time | eight cores, shared with other builds: lint 460 s, elab 300 s, formal 171 s, tests 1,485 s, mutants 1,543 s beside them; 1,543 s in all with 9,115 s of processor time. Two cores (`taskset -c 0,1`, on an RTL three rounds older, at load average 13 to 31 with swap in use): 10,370 s with 10,535 s of processor time, over the one-hour aim even on processor time alone. The two-core time of the landed RTL is not known | `.ci/run` |
+| CI time | six cores (the run's affinity), shared with a synthesis run: lint 576 s, elab 372 s, formal 194 s, tests 1,838 s, mutants 2,583 s beside them; 2,583 s in all with 9,966 s of processor time. Two cores (`taskset -c 0,1`, on an RTL four rounds older, at load average 13 to 31 with swap in use): 10,370 s with 10,535 s of processor time, over the one-hour aim even on processor time alone. A two-core run of this round's RTL was started and stopped, because a four-port build in it was killed for memory while other builds ran, so the two-core time of the landed RTL is not known | `.ci/run` |
 | Ordering protocol model | no error in 815,549 states, 20 s with two threads at load average about 25 | `make model` |
 | Pipeline model | links across banks, per-use release, and faults with flushes in one script; default run cut to fit five minutes: no error in 355,456 states, 60 s with two threads at load average about 25, and 117 s for the whole target; each changed rule of the seven scripts fails and the built rules pass (489 s) | `make model`, `make model-pipe-scripts` |
 | Layout of one vault port | 25,591 cells, 3,014 um2, no router DRC violation, every net routed; worst slack WC setup +67.6 ps, WC hold +68.9 ps, BC setup +409.1 ps, BC hold +3.2 ps (29 min, 6.7 GB on four threads) | `make pnr UNIT=mpim_vault_port` |
@@ -209,7 +209,7 @@ netlists and timing models.
 
 | Unit | Cells | Worst slack (ps) | Worst path | Make target |
 |---|---|---|---|---|
-| `mpim_host_port` | 580,517 | -86.1 | host AR into the wait bits of the read issue order (input to register), total negative slack -9,370 ps; register to register +28.5, no failing path from an input to an output | `make synth-mpim_host_port` |
+| `mpim_host_port` | 583,902 | -19.5 | vault AR ready through the reservation count into the return ring head (input to register), the only failing endpoint (total negative slack -19.5 ps); register to register +18.7, no failing path from an input to an output | `make synth-mpim_host_port` |
 | `mpim_vault_port` (one of 32) | 16,515 | +319.4 | vault R ID to the host port's piece (input to output) | `make synth-mpim_vault_port` |
 | `mpim_sequencer` | 164,651 | +143.7 | a vault port's record ready into the record loader, before the OR of the descriptor-open flag into `seq_regs_unchecked` | `make synth-mpim_sequencer` |
 | `mpim_regs` | 38,304 | +506.1 | `seq_regs_unchecked` to PSLVERR (input to output) | `make synth-mpim_regs` |
@@ -339,18 +339,21 @@ tests are also listed in `dv/tests/known_issues.txt`.
   slots, all still behind the sector's own reads, so it was not kept.
   Decoding the release pointer in the writeback without a register missed
   timing (-264.9 ps in a four-port synthesis) and was withdrawn.
-- The host port misses timing by 86.1 ps (`make synth-mpim_host_port`,
-  580,517 cells, total negative slack -9,370 ps). Every failing path runs
-  from host AR into the wait bits of the read issue order
-  (`mpim_host_order`), which link a read to the youngest older read of its
-  ID. Registering that link has not been designed. The return buffer and
-  the write acceptance have no failing path. The host AR ID bits drive
-  every entry of the order table through chains of buffers whose depth
-  varies from one synthesis to the next, because the synthesis step
-  assumes that inputs arrive at time zero. Runs of nearly identical RTL
-  differed by up to about 100,000 ps of total negative slack, so a figure
-  of the synthesis table holds for the RTL it was run on, and a change of tens of
-  ps on one path cannot be judged from the total alone.
+- The host port misses timing by 19.5 ps (`make synth-mpim_host_port`,
+  583,902 cells, total negative slack -19.5 ps) on one path, from a vault
+  port's AR ready through the count of granules reserved into the return
+  ring head. The links of the read issue order are now an and-or of
+  one-hot matches, and reserved granules are marked busy one cycle after
+  the head moves, which took away the failing paths of the earlier run
+  (-86.1 ps into the order's wait bits) and of a run with the order change
+  alone (-128.8 ps into the busy bits). The equivalence of the new order
+  module with the old one rests on a one-step proof at 8, 32 and 128
+  entries under the invariant that an ID has one tail among the valid
+  entries, and that invariant is proved by induction at 8 and 32 entries
+  only (its proof at 128 was stopped undecided). Runs of nearly identical
+  RTL have differed by up to about 100,000 ps of total negative slack,
+  because the synthesis step assumes that inputs arrive at time zero, so
+  a figure of the synthesis table holds for the RTL it was run on.
 - No full-size line has been run on the RTL that lands, so the full-size
   figures of the targets and of the host tests come from the RTL before
   the retiming of the return buffer and the write acceptance, and the new
@@ -411,7 +414,7 @@ tests are also listed in `dv/tests/known_issues.txt`.
   range of a waiting write. `host_hold_pieces` does not reach the bound of
   four on purpose.
 - `mpim_top.sv` (642 lines, most of them declarations and port lists) and
-  `mpim_host_rbuf.sv` (745 lines) are past the 600-line guide.
+  `mpim_host_rbuf.sv` (766 lines) are past the 600-line guide.
 - CI misses its time aims. Pinned to two cores (`taskset -c 0,1`) on the
   RTL before this round's merge, `.ci/run` passed in 10,370 s with 10,535 s
   of processor time, so even with both cores busy throughout it needs
@@ -421,8 +424,8 @@ tests are also listed in `dv/tests/known_issues.txt`.
   are the long poles. Elab now reads the modules instanced once per port
   once per parameter set (full-size block 54 to 84 s of user time, from
   307 s), and the mutant rows of unit testbenches build with the compiler
-  cache (6 to 48 s, from 255 to 300 s). On eight shared cores the run of
-  the landed RTL took 22 minutes.
+  cache (6 to 48 s, from 255 to 300 s). On six cores shared with a
+  synthesis run the run of the landed RTL took 43 minutes.
 - Elab did not flag a variable left undriven by a deleted `assign` in a
   probe of the new elab script. Whether the earlier flow flagged it was
   not checked.
