@@ -349,8 +349,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
   alone (-128.8 ps into the busy bits). The equivalence of the new order
   module with the old one rests on a one-step proof at 8, 32 and 128
   entries under the invariant that an ID has one tail among the valid
-  entries, and that invariant is proved by induction at 8 and 32 entries
-  only (its proof at 128 was stopped undecided). Runs of nearly identical
+  entries, and on that invariant, proved by induction at 8, 32 and 128
+  entries (at 128 in 32 groups of entry pairs, each pair's rule being
+  inductive on its own). The proof harness is not in the repository. Runs of nearly identical
   RTL have differed by up to about 100,000 ps of total negative slack,
   because the synthesis step assumes that inputs arrive at time zero, so
   a figure of the synthesis table holds for the RTL it was run on.
