@@ -351,8 +351,9 @@ tests are also listed in `dv/tests/known_issues.txt`.
   entries under the invariant that an ID has one tail among the valid
   entries, and on that invariant, proved by induction at 8, 32 and 128
   entries (at 128 in 32 groups of entry pairs, each pair's rule being
-  inductive on its own). The proof harness is not in the repository. Runs of nearly identical
-  RTL have differed by up to about 100,000 ps of total negative slack,
+  inductive on its own). The proof harness is not in the repository,
+  and no bound checker asserts that rule in simulation. Runs of nearly
+  identical RTL have differed by up to about 100,000 ps of total negative slack,
   because the synthesis step assumes that inputs arrive at time zero, so
   a figure of the synthesis table holds for the RTL it was run on.
 - No full-size line has been run on the RTL that lands, so the full-size
